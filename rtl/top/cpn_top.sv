@@ -1,0 +1,294 @@
+`include "cpn_assert.svh"
+
+module cpn_top
+  import cpn_pkg::*;
+#(
+  parameter int unsigned NumCores = 16
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  logic                                 tile_ctl_rst_ni,
+
+  // stream ingress
+  input  logic [WordW-1:0]                     in_data_i,
+  input  logic                                 in_valid_i,
+  output logic                                 in_ready_o,
+
+  // stream egress
+  output logic [WordW-1:0]                     out_data_o,
+  output logic                                 out_valid_o,
+  input  logic                                 out_ready_i,
+
+  // tile scan ports
+  output logic [NumCores-1:0][NumChains-1:0]   scan_in_o,
+  input  logic [NumCores-1:0][NumChains-1:0]   scan_out_i,
+  output logic [NumCores-1:0]                  scan_en_o,
+  output logic [NumCores-1:0]                  shift_o,
+
+  // tile handshakes
+  output logic [NumCores-1:0]                  occ_req_o,
+  input  logic [NumCores-1:0]                  occ_ack_i,
+  output logic [NumCores-1:0]                  drain_req_o,
+  input  logic [NumCores-1:0]                  drain_ack_i,
+  output logic [NumCores-1:0]                  iso_req_o,
+  input  logic [NumCores-1:0]                  iso_ack_i,
+  output logic [NumCores-1:0]                  tile_rst_req_o,
+  input  logic [NumCores-1:0]                  tile_rst_ack_i,
+
+  // apb
+  input  logic                                 pclk_i,
+  input  logic                                 presetn_i,
+  input  logic                                 psel_i,
+  input  logic                                 penable_i,
+  input  logic                                 pwrite_i,
+  input  logic [RegAddrW-1:0]                  paddr_i,
+  input  logic [WordW-1:0]                     pwdata_i,
+  output logic [WordW-1:0]                     prdata_o,
+  output logic                                 pready_o,
+  output logic                                 pslverr_o,
+
+  // tap
+  input  logic                                 tck_i,
+  input  logic                                 trst_ni,
+  input  logic                                 tms_i,
+  input  logic                                 tdi_i,
+  output logic                                 tdo_o,
+
+  output logic                                 irq_o
+);
+
+  // resets
+  logic rst_bus_n;
+  logic rst_bus_sync_n;
+  logic rst_tile_n;
+  logic rst_tile_sync_n;
+
+  cpn_rst_sync #(
+    .SyncAssert(1'b0)
+  ) u_rst_bus (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_bus_n)
+  );
+
+  cpn_rst_sync #(
+    .SyncAssert(1'b1)
+  ) u_rst_bus_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_bus_sync_n)
+  );
+
+  cpn_rst_sync #(
+    .SyncAssert(1'b0)
+  ) u_rst_tile (
+    .clk_i (clk_i),
+    .rst_ni(tile_ctl_rst_ni),
+    .rst_no(rst_tile_n)
+  );
+
+  cpn_rst_sync #(
+    .SyncAssert(1'b1)
+  ) u_rst_tile_sync (
+    .clk_i (clk_i),
+    .rst_ni(tile_ctl_rst_ni),
+    .rst_no(rst_tile_sync_n)
+  );
+
+  // register access
+  reg_req_t apb_req;
+  logic     apb_req_valid;
+  logic     apb_req_ready;
+  reg_rsp_t apb_rsp;
+  logic     apb_rsp_valid;
+
+  width_e                           width;
+  stream_evt_t                      ingress_evt;
+  stream_evt_t [NumCores-1:0]       node_evt;
+  stream_evt_t                      stream_evt;
+  layout_t                          active_layout;
+  layout_t                          pending_layout;
+  logic [NumCores-1:0][SettleW-1:0] settle;
+  logic [NumCores-1:0]              core_fail;
+  logic [NumCores-1:0]              fail_clear;
+  core_err_t [NumCores-1:0]         core_err;
+  logic [NumCores-1:0]              grant;
+
+  cpn_apb_if u_apb_if (
+    .pclk_i       (pclk_i),
+    .presetn_i    (presetn_i),
+    .psel_i       (psel_i),
+    .penable_i    (penable_i),
+    .pwrite_i     (pwrite_i),
+    .paddr_i      (paddr_i),
+    .pwdata_i     (pwdata_i),
+    .prdata_o     (prdata_o),
+    .pready_o     (pready_o),
+    .pslverr_o    (pslverr_o),
+    .clk_i        (clk_i),
+    .rst_ni       (rst_bus_n),
+    .bus_rst_ni   (rst_ni),
+    .req_o        (apb_req),
+    .req_valid_o  (apb_req_valid),
+    .req_ready_i  (apb_req_ready),
+    .rsp_i        (apb_rsp),
+    .rsp_valid_i  (apb_rsp_valid)
+  );
+
+  cpn_regs #(
+    .NumCores(NumCores)
+  ) u_regs (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_bus_n),
+    .apb_req_i        (apb_req),
+    .apb_req_valid_i  (apb_req_valid),
+    .apb_req_ready_o  (apb_req_ready),
+    .apb_rsp_o        (apb_rsp),
+    .apb_rsp_valid_o  (apb_rsp_valid),
+    .tap_req_i        ('0),
+    .tap_req_valid_i  (1'b0),
+    .tap_req_ready_o  (),
+    .tap_rsp_o        (),
+    .tap_rsp_valid_o  (),
+    .width_o          (width),
+    .evt_i            (stream_evt),
+    .active_i         (active_layout),
+    .pending_i        (pending_layout),
+    .settle_o         (settle),
+    .core_fail_i      (core_fail),
+    .fail_clear_o     (fail_clear),
+    .core_err_i       (core_err),
+    .grant_i          (grant),
+    .irq_o            (irq_o)
+  );
+
+  // the TAP is not built yet: it answers no instruction and drives TDO low
+  assign tdo_o = 1'b0;
+
+  // stream events, stale and layout verdicts counted once at node 0
+  always_comb begin
+    stream_evt = ingress_evt;
+    stream_evt.stale = node_evt[0].stale;
+    stream_evt.layout_mismatch = node_evt[0].layout_mismatch;
+    stream_evt.cfg_epoch = node_evt[0].cfg_epoch;
+    stream_evt.disagree = 1'b0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      stream_evt.disagree |= node_evt[c].disagree;
+    end
+  end
+
+  // ring
+  beat_t [NumCores:0] ring_beat;
+  logic  [NumCores:0] ring_valid;
+  logic  [NumCores:0] ring_ready;
+
+  cpn_ingress #(
+    .NumCores(NumCores)
+  ) u_ingress (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_bus_n),
+    .width_i      (width),
+    .in_data_i    (in_data_i),
+    .in_valid_i   (in_valid_i),
+    .in_ready_o   (in_ready_o),
+    .beat_o       (ring_beat[0]),
+    .beat_valid_o (ring_valid[0]),
+    .beat_ready_i (ring_ready[0]),
+    .synced_o     (),
+    .evt_o        (ingress_evt)
+  );
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    logic test_req;
+    logic capture_req;
+    logic scan_active;
+    logic refuse;
+    logic scan_allow;
+    logic capture_done;
+    logic capture_err;
+    layout_t active;
+    layout_t pending;
+
+    cpn_core_slice #(
+      .NodeId(c)
+    ) u_slice (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_bus_n),
+      .rst_sync_ni    (rst_bus_sync_n),
+      .up_beat_i      (ring_beat[c]),
+      .up_valid_i     (ring_valid[c]),
+      .up_ready_o     (ring_ready[c]),
+      .dn_beat_o      (ring_beat[c+1]),
+      .dn_valid_o     (ring_valid[c+1]),
+      .dn_ready_i     (ring_ready[c+1]),
+      .scan_in_o      (scan_in_o[c]),
+      .scan_out_i     (scan_out_i[c]),
+      .scan_en_o      (scan_en_o[c]),
+      .shift_o        (shift_o[c]),
+      .test_req_o     (test_req),
+      .scan_active_o  (scan_active),
+      .capture_req_o  (capture_req),
+      .grant_i        (grant[c]),
+      .refuse_i       (refuse),
+      .scan_allow_i   (scan_allow),
+      .capture_done_i (capture_done),
+      .capture_err_i  (capture_err),
+      .settle_i       (settle[c]),
+      .active_o       (active),
+      .pending_o      (pending),
+      .fail_o         (core_fail[c]),
+      .fail_clear_i   (fail_clear[c]),
+      .evt_o          (node_evt[c])
+    );
+
+    cpn_tile_ctl u_tile_ctl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_tile_n),
+      .rst_sync_ni      (rst_tile_sync_n),
+      .test_req_i       (test_req),
+      .capture_req_i    (capture_req),
+      .scan_active_i    (scan_active),
+      .grant_o          (grant[c]),
+      .refuse_o         (refuse),
+      .scan_allow_o     (scan_allow),
+      .capture_done_o   (capture_done),
+      .capture_err_o    (capture_err),
+      .settle_i         (settle[c]),
+      .drain_timeout_i  (TimeoutW'(DefaultDrainTimeout)),
+      .iso_timeout_i    (TimeoutW'(DefaultIsoTimeout)),
+      .reset_timeout_i  (TimeoutW'(DefaultResetTimeout)),
+      .occ_timeout_i    (TimeoutW'(DefaultOccTimeout)),
+      .drain_req_o      (drain_req_o[c]),
+      .drain_ack_i      (drain_ack_i[c]),
+      .iso_req_o        (iso_req_o[c]),
+      .iso_ack_i        (iso_ack_i[c]),
+      .tile_rst_req_o   (tile_rst_req_o[c]),
+      .tile_rst_ack_i   (tile_rst_ack_i[c]),
+      .occ_req_o        (occ_req_o[c]),
+      .occ_ack_i        (occ_ack_i[c]),
+      .err_o            (core_err[c])
+    );
+
+    if (c == 0) begin : g_layout
+      assign active_layout = active;
+      assign pending_layout = pending;
+    end
+  end
+
+  cpn_egress u_egress (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_bus_n),
+    .beat_i       (ring_beat[NumCores]),
+    .beat_valid_i (ring_valid[NumCores]),
+    .beat_ready_o (ring_ready[NumCores]),
+    .out_data_o   (out_data_o),
+    .out_valid_o  (out_valid_o),
+    .out_ready_i  (out_ready_i)
+  );
+
+  initial begin
+    assert (NumCores >= 1 && NumCores <= MaxCores)
+    else $fatal(1, "NumCores must be 1 to %0d", MaxCores);
+  end
+
+endmodule
