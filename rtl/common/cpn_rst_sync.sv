@@ -1,9 +1,8 @@
 `include "cpn_assert.svh"
 
-// With SyncAssert set the output asserts and releases on clock edges only.
-// Flops whose outputs enter another reset domain on the same clock use that
-// form, so they never change near an edge and their reset-to-output paths
-// are timed like data paths.
+// With SyncAssert set the output asserts and releases on clock edges only, so
+// a domain sharing its clock with another never changes between edges and its
+// reset-to-output paths are timed like data paths.
 module cpn_rst_sync #(
   parameter int unsigned Stages = 2,
   parameter bit SyncAssert = 1'b0

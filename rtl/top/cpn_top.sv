@@ -58,13 +58,14 @@ module cpn_top
 );
 
   // resets
+  // Both domains on clk_i take their reset on a clock edge, assert and release
+  // alike, so no flop of one domain changes between edges while a flop of the
+  // other domain, still running, samples it.
   logic rst_bus_n;
-  logic rst_bus_sync_n;
   logic rst_tile_n;
-  logic rst_tile_sync_n;
 
   cpn_rst_sync #(
-    .SyncAssert(1'b0)
+    .SyncAssert(1'b1)
   ) u_rst_bus (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
@@ -73,26 +74,10 @@ module cpn_top
 
   cpn_rst_sync #(
     .SyncAssert(1'b1)
-  ) u_rst_bus_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_bus_sync_n)
-  );
-
-  cpn_rst_sync #(
-    .SyncAssert(1'b0)
   ) u_rst_tile (
     .clk_i (clk_i),
     .rst_ni(tile_ctl_rst_ni),
     .rst_no(rst_tile_n)
-  );
-
-  cpn_rst_sync #(
-    .SyncAssert(1'b1)
-  ) u_rst_tile_sync (
-    .clk_i (clk_i),
-    .rst_ni(tile_ctl_rst_ni),
-    .rst_no(rst_tile_sync_n)
   );
 
   // register access
@@ -214,7 +199,7 @@ module cpn_top
     ) u_slice (
       .clk_i          (clk_i),
       .rst_ni         (rst_bus_n),
-      .rst_sync_ni    (rst_bus_sync_n),
+      .rst_sync_ni    (rst_bus_n),
       .up_beat_i      (ring_beat[c]),
       .up_valid_i     (ring_valid[c]),
       .up_ready_o     (ring_ready[c]),
@@ -244,7 +229,7 @@ module cpn_top
     cpn_tile_ctl u_tile_ctl (
       .clk_i            (clk_i),
       .rst_ni           (rst_tile_n),
-      .rst_sync_ni      (rst_tile_sync_n),
+      .rst_sync_ni      (rst_tile_n),
       .test_req_i       (test_req),
       .capture_req_i    (capture_req),
       .scan_active_i    (scan_active),
@@ -272,6 +257,9 @@ module cpn_top
     if (c == 0) begin : g_layout
       assign active_layout = active;
       assign pending_layout = pending;
+    end else begin : g_layout_unused
+      logic unused_layout;
+      assign unused_layout = ^{active, pending};
     end
   end
 

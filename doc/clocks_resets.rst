@@ -1,0 +1,87 @@
+Clocks and resets
+=================
+
+The block has three clocks and four resets. Every reset input is active low
+and may assert at any time. Inside the block each reset passes a reset
+synchronizer, and every flop has an asynchronous reset pin.
+
+.. list-table:: Clock and reset domains
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - Bus
+     - ``clk_i``, 400 MHz
+     - ``rst_ni``
+     - bus port, network nodes, core slices, register file, bus half of the
+       APB crossing
+   * - Tile control
+     - ``clk_i``
+     - ``tile_ctl_rst_ni``
+     - tile controllers, with the drain, isolation, tile-reset and OCC
+       handshakes
+   * - APB
+     - ``pclk_i``, asynchronous to ``clk_i``
+     - ``presetn_i``
+     - APB front end
+   * - TAP
+     - ``tck_i``
+     - ``trst_ni``
+     - TAP controller (not built yet)
+
+Shift and capture are enables derived from ``clk_i``. The block has no clock
+gate.
+
+Crossing between the bus and tile-control domains
+-------------------------------------------------
+
+The core slices and the tile controllers share ``clk_i`` but have separate
+resets. A reset that asserted asynchronously just before a clock edge would
+change flops of one domain at an arbitrary time, while running flops of the
+other domain sample them or logic fed by them. To avoid that, the bus and
+tile-control resets are both asserted and released on a ``clk_i`` edge. Each
+synchronizer samples its reset input with two flops, so a domain enters reset
+two or three cycles after its input falls and leaves it two cycles after its
+input rises. Every flop of these domains therefore changes only right after a
+clock edge, and the reset-to-output paths are ordinary timed data paths. The
+APB domain keeps an asynchronously asserted reset, because nothing else runs
+on ``pclk_i``.
+
+Reset of one domain alone
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_ni`` alone
+     - The ingress drops any partial word, holds ``in_ready_o`` low while in
+       reset and is unsynchronized afterwards, so it discards input until the
+       next SYNC code. The egress drops what it holds and keeps ``out_valid_o``
+       low. Every node forgets both layout sets, so every DATA packet is stale
+       until a new CONFIG is applied. The register file returns to its reset
+       values. Scan enable and shift drop within three cycles of ``rst_ni``
+       falling. The tile controllers keep
+       running: they see the test request fall and run the normal restore
+       sequence (tile reset, isolation release, fabric restore), and an OCC
+       request already raised is held until its acknowledge arrives or times out.
+       An APB access in progress is ended with PSLVERR, and accesses made while
+       the bus domain is in reset are answered with PSLVERR and not performed.
+   * - ``tile_ctl_rst_ni`` alone
+     - Every request to the tile (drain, isolation, tile reset, OCC) drops
+       within three cycles, and the permit, and with it scan enable, shift and OCC request at
+       the ports, drop too. This reset is meant to be asserted only together
+       with the tiles' own resets. After it, a controller that finds an
+       acknowledge still high raises no request until it has fallen, and one
+       that finds the isolation acknowledge high runs the restore sequence
+       first.
+   * - ``presetn_i`` alone
+     - The APB front end returns to idle with ``pready_o`` low. If a request
+       was outstanding across the crossing, the bus side sees it fall and ends
+       it, and the front end raises no new request until the acknowledge is
+       low. A write already performed in the bus domain stays performed.
+   * - ``trst_ni`` alone
+     - The TAP is not built yet.

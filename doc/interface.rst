@@ -1,0 +1,212 @@
+Interface
+=========
+
+``cpn_top`` has one parameter, ``NumCores`` (1 to 24, default 16). Per-core
+ports are packed arrays indexed by node number, and ``scan_in_o[c][i]`` and
+``scan_out_i[c][i]`` belong to chain ``i`` of core ``c``.
+
+Ports
+-----
+
+.. list-table:: Clocks and resets
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - bus clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - bus-domain reset
+   * - ``tile_ctl_rst_ni``
+     - in
+     - 1
+     - tile-control reset, asserted with the tiles' own resets
+   * - ``pclk_i``, ``presetn_i``
+     - in
+     - 1
+     - APB clock and reset
+   * - ``tck_i``, ``trst_ni``
+     - in
+     - 1
+     - TAP clock and reset
+
+.. list-table:: Stream
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``in_data_i``
+     - in
+     - 32
+     - ingress lanes, low lanes used at 8 and 16-bit width
+   * - ``in_valid_i``, ``in_ready_o``
+     - in, out
+     - 1
+     - ingress handshake
+   * - ``out_data_o``
+     - out
+     - 32
+     - egress lanes, unused lanes driven low
+   * - ``out_valid_o``, ``out_ready_i``
+     - out, in
+     - 1
+     - egress handshake
+
+.. list-table:: Tile ports, one per core
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``scan_in_o``
+     - out
+     - 256
+     - chain inputs
+   * - ``scan_out_i``
+     - in
+     - 256
+     - chain tails
+   * - ``scan_en_o``
+     - out
+     - 1
+     - scan enable
+   * - ``shift_o``
+     - out
+     - 1
+     - shift enable, high for one cycle per shift
+   * - ``occ_req_o``, ``occ_ack_i``
+     - out, in
+     - 1
+     - capture request to the on-chip clock controller
+   * - ``drain_req_o``, ``drain_ack_i``
+     - out, in
+     - 1
+     - drain request to the tile's fabric
+   * - ``iso_req_o``, ``iso_ack_i``
+     - out, in
+     - 1
+     - isolation request to the power controller
+   * - ``tile_rst_req_o``, ``tile_rst_ack_i``
+     - out, in
+     - 1
+     - tile reset request to the power controller
+
+.. list-table:: Register access and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB control
+   * - ``paddr_i``
+     - in
+     - 13
+     - byte address
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32
+     - APB data
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB response
+   * - ``tms_i``, ``tdi_i``, ``tdo_o``
+     - in, in, out
+     - 1
+     - TAP (not built yet, ``tdo_o`` is driven low)
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, high while an enabled error bit is set
+
+Stream handshake
+----------------
+
+A word moves on a rising edge of ``clk_i`` where valid and ready are both high.
+The ingress may lower ``in_ready_o`` at any time and holds it low while the bus
+domain is in reset. The source may raise and lower ``in_valid_i`` freely. Once
+the egress raises ``out_valid_o`` it holds the word stable until it is taken.
+The egress may be stalled without limit, and backpressure reaches the ingress
+through the nodes.
+
+Scan port timing
+----------------
+
+``scan_in_o``, ``scan_en_o`` and ``shift_o`` leave the last register of the
+core slice. A tile shifts on the rising edge of ``clk_i`` that ends a cycle in
+which ``scan_en_o`` and ``shift_o`` are both high: every chain moves one
+position towards its tail and takes ``scan_in_o`` at position 0. The block
+samples ``scan_out_i`` on that same edge, so ``scan_out_i`` must show the tail
+(position 31) before the shift. Scan enable rises at least the settle time (the
+core's ``CORE_SETTLE`` register, default 2 cycles) before the first shift of a
+run of shifts, and falls at least the settle time before a capture request.
+
+None of ``scan_en_o``, ``shift_o`` and ``occ_req_o`` is ever high unless the
+core's test permit is granted and the synchronized isolation acknowledge is
+high. A tile that is not isolated therefore never sees them.
+
+Four-phase handshakes
+---------------------
+
+The drain, isolation, tile-reset and OCC pairs are four-phase. The request
+rises, the acknowledge rises, the request falls, the acknowledge falls. The
+block synchronizes every acknowledge with two flops on ``clk_i``, and the far
+side must synchronize the request. The block never raises a request while its
+synchronized acknowledge is high and never lowers it before the acknowledge has
+arrived. A timeout flags an error but keeps the request high until the
+acknowledge arrives, then completes the handshake normally.
+
+For a capture the OCC must give the tile two functional clock pulses after it
+sees the request and before it raises the acknowledge. Scan enable is low for
+the whole capture.
+
+APB
+---
+
+The APB port is an APB3 slave with one wait state or more per access. The
+response comes when the access has crossed to the bus domain and back.
+PSLVERR answers an unmapped address, a refused access (see the register
+section) and any access while the bus domain is in reset. An access answered
+with PSLVERR is not performed.
+
+Meeting points
+--------------
+
+.. list-table:: Requests that meet on one resource
+   :header-rows: 1
+
+   * - Resource
+     - Requests
+     - Outcome
+   * - register file
+     - APB and TAP access in the same cycle
+     - APB first, then TAP. Otherwise in order of arrival. The TAP is not
+       built yet.
+   * - ``WIDTH`` register and the ingress
+     - a write while a packet or partial word is in the ingress
+     - the new width applies at the first word boundary between packets
+   * - ``ERR`` bit
+     - a write of one and a new event in the same cycle
+     - the bit stays set
+   * - ``STALE_CNT``, ``CRC_CNT``
+     - counter clear and an event in the same cycle
+     - the counter reads zero afterwards and the event is lost
+   * - ``CORE_STATUS`` fail bit
+     - a clear and a new mismatch in the same cycle
+     - the flag stays set
+   * - layout sets of a node
+     - two CONFIG packets before a DATA packet
+     - the later accepted packet's set is pending
