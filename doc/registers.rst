@@ -1,0 +1,365 @@
+Registers
+=========
+
+The register file sits in the bus clock domain (``clk_i``, ``rst_ni``). Two
+ports reach it: the APB port, through its own clock crossing from ``pclk_i``,
+and the TAP port. Every register is 32 bits wide and is addressed by a byte
+address of 13 bits (``paddr_i[12:0]``). Accesses are whole words, so address
+bits 1:0 must be zero.
+
+Register map
+------------
+
+The global registers start at ``0x000``. Each core ``c`` (0 to ``NumCores`` - 1)
+has a window of ``0x100`` bytes at ``0x400 + 0x100 * c``.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0xC0E501nn`` (``nn`` is ``NumCores``)
+   * - ``0x004``
+     - ``CTRL``
+     - RW
+     - ``0x00000000``
+   * - ``0x008``
+     - ``WIDTH``
+     - RW
+     - ``0x00000002``
+   * - ``0x00C``
+     - ``ERR``
+     - W1C, bit 7 RO
+     - ``0x00000000``
+   * - ``0x010``
+     - ``IRQ_EN``
+     - RW
+     - ``0x00000000``
+   * - ``0x014``
+     - ``STALE_CNT``
+     - RO
+     - ``0x00000000``
+   * - ``0x018``
+     - ``CRC_CNT``
+     - RO
+     - ``0x00000000``
+   * - ``0x01C``
+     - ``EPOCH``
+     - RO
+     - ``0x00000000``
+   * - ``0x400 + 0x100 * c``
+     - ``CORE_STATUS(c)``
+     - mixed
+     - ``0x00000000``
+   * - ``0x404 + 0x100 * c``
+     - ``CORE_SETTLE(c)``
+     - RW
+     - ``0x00000002``
+
+Every other address is unmapped. This includes unaligned addresses, every
+offset in the global area from ``0x020`` to ``0x3FC``, every offset of a core
+window other than ``0x00`` and ``0x04``, and every window with ``c`` equal to
+or above ``NumCores``. Reserved bits read as zero and writes to them are
+ignored. A write to a read-only register is ignored and completes without an
+error.
+
+Global registers
+----------------
+
+.. list-table:: ``ID``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:16
+     - ``CODE``
+     - ``0xC0E5``
+   * - 15:8
+     - ``VERSION``
+     - ``0x01``
+   * - 7:0
+     - ``CORES``
+     - ``NumCores``
+
+.. list-table:: ``CTRL``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``COUNTER_CLEAR``
+     - writing 1 clears ``STALE_CNT`` and ``CRC_CNT``. Reads as 0.
+
+.. list-table:: ``WIDTH``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``LANES``
+     - active stream width: 0 for 8 lanes, 1 for 16 lanes, 2 for 32 lanes.
+       Writing 3 is refused with an error and leaves the register unchanged.
+
+The ingress applies a new width between packets, as the stream specification
+describes.
+
+.. list-table:: ``ERR``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Set by
+   * - 0
+     - ``HEADER``
+     - header check failure or unknown packet type
+   * - 1
+     - ``CRC``
+     - DATA frame CRC failure at the ingress
+   * - 2
+     - ``CFG_REJECT``
+     - CONFIG packet rejected by the ingress
+   * - 3
+     - ``CFG_EPOCH``
+     - accepted CONFIG packet with the active epoch
+   * - 4
+     - ``STALE``
+     - stale DATA packet
+   * - 5
+     - ``LAYOUT_MISMATCH``
+     - DATA frame length differs from the selected set
+   * - 6
+     - ``DISAGREE``
+     - node verdicts differ
+   * - 7
+     - ``CORE``
+     - read-only OR of bits 3:1 of every ``CORE_STATUS(c)``
+
+Bits 6:0 are sticky. Each is set by a one-cycle event from the stream and is
+cleared by writing 1 to it. When an event and a clearing write meet in the
+same cycle the bit stays set, so no event is lost. Bit 7 follows the per-core
+error bits one cycle later and is cleared only by clearing those.
+
+.. list-table:: ``IRQ_EN``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``ENABLE``
+     - one enable per bit of ``ERR``
+
+``irq_o`` is the registered OR of ``ERR[7:0]`` ANDed with ``IRQ_EN[7:0]``. It
+rises one cycle after an enabled bit is set (two cycles for bit 7) and falls
+one cycle after the last enabled bit is cleared.
+
+.. list-table:: ``STALE_CNT`` and ``CRC_CNT``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``COUNT``
+     - number of stale events (``STALE_CNT``) or CRC events (``CRC_CNT``),
+       saturating at ``0xFFFF``
+
+An event in the same cycle as a ``COUNTER_CLEAR`` write is counted after the
+clear, so the counter then reads 1.
+
+.. list-table:: ``EPOCH``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``ACTIVE``
+     - epoch of node 0's active set
+   * - 4
+     - ``ACTIVE_VALID``
+     - node 0 has an active set
+   * - 11:8
+     - ``PENDING``
+     - epoch of node 0's pending set
+   * - 12
+     - ``PENDING_VALID``
+     - node 0 has a pending set
+
+Core registers
+--------------
+
+.. list-table:: ``CORE_STATUS(c)``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - ``FAIL``
+     - RO, write 1 to clear
+     - live copy of the core's sticky compare fail. Writing 1 sends the core
+       a one-cycle clear, and the bit reads 0 once the core has cleared it.
+   * - 1
+     - ``REFUSED``
+     - W1C
+     - the tile controller refused a test permit
+   * - 2
+     - ``OCC_TIMEOUT``
+     - W1C
+     - an OCC handshake timed out
+   * - 3
+     - ``RESTORE_TIMEOUT``
+     - W1C
+     - a handshake of the restore sequence timed out and the tile was left
+       isolated
+   * - 8
+     - ``GRANTED``
+     - RO
+     - the tile controller currently grants the test permit
+
+Bits 3:1 are set by one-cycle error events from the core's tile controller.
+An event and a clearing write in the same cycle leave the bit set.
+
+.. list-table:: ``CORE_SETTLE(c)``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``CYCLES``
+     - scan-enable settle time in bus cycles, used by the core's sequencer
+       and tile controller
+
+Access rules
+------------
+
+An access is performed completely or not at all. The register file answers
+every access it takes exactly once, in the order the accesses were taken.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - Access
+     - Outcome
+   * - read of a mapped register
+     - data, no error
+   * - write of a RW or W1C register
+     - performed, no error
+   * - write of a RO register
+     - ignored, no error
+   * - write of 3 to ``WIDTH[1:0]``
+     - not performed, error
+   * - read or write of an unmapped address
+     - not performed, error, read data zero
+   * - any access while the bus domain is in reset, or cut by a bus reset
+     - error (APB port)
+
+Read data is zero on writes and on errors.
+
+The two ports are served in the order in which their requests arrive. When
+both arrive in the same cycle the APB request goes first. Each port has at
+most one access in the register file at a time, and a port does not see its
+next request taken until the answer to the previous one has been given. A
+write from one port is visible to a read from the other port taken in a later
+cycle.
+
+The register file takes at most one access per cycle. An access is decoded in
+the cycle after it is taken and performed in the next, and its answer is given
+two cycles after it was taken.
+
+APB port
+--------
+
+The APB port is an APB3 slave on ``pclk_i`` with reset ``presetn_i``. It has
+no ``PSTRB`` and no ``PPROT``. It takes one transfer at a time and passes it to
+the bus domain over a four-phase request and acknowledge pair. Only the
+request and acknowledge bits are synchronized. The address, direction, write
+data and the answer are held stable while they are read on the other side.
+
+A transfer holds ``PREADY`` low in the access phase until the register file has
+answered, which takes at least two synchronizer delays in each direction plus
+the register pipeline. ``PREADY`` is high for exactly one cycle of ``pclk_i``,
+in the last cycle of the access phase, together with ``PRDATA`` and
+``PSLVERR``. ``PRDATA`` is zero on writes and on errors.
+
+``PSLVERR`` is high in these cases:
+
+* the register file answered with an error (unmapped address or refused
+  write);
+* the transfer started while the bus domain was in reset. It then ends in its
+  first access cycle, with no wait state;
+* a reset of the bus domain met the transfer while it was waiting.
+
+A transfer that ends with ``PSLVERR`` is not performed. A write that had
+reached the register file before a bus reset is erased by the reset like every
+other register, so it also counts as not performed. A transfer that ends
+without an error while a bus reset happens was performed either before the
+reset (and erased by it) or after it.
+
+Bus reset handling
+~~~~~~~~~~~~~~~~~~
+
+A reset of the bus domain is caught on the APB side even when it is shorter
+than one cycle of ``pclk_i``. From that moment until the crossing is idle
+again, every new transfer ends at once with ``PSLVERR``. The flag that records
+the reset is cleared in the first cycle of ``pclk_i`` after ``rst_ni`` has
+risen in which no transfer is waiting and the crossing is idle, and it takes
+two more cycles to reach the transfer logic. After the power-up reset the
+first transfer that can start therefore ends with ``PSLVERR``, and the next is
+served (measured with both resets released together).
+
+A transfer that is waiting when a bus reset begins ends with ``PSLVERR``
+without waiting for the reset to end, provided its request had been up for
+three cycles of ``pclk_i`` before the reset was seen. A request that is younger
+may have been raised after a very short reset had already ended, so that
+transfer waits for the bus side instead. After its own reset the bus side
+waits two cycles for its request synchronizer, and answers a request that it
+then finds high with an error, without performing it, because the request may
+predate the reset. It serves a request only after it has seen the request
+line low.
+
+The APB side raises a request only when it sees the bus side idle and its
+acknowledge low, and it drops a request only on the acknowledge or on the bus
+reset case above.
+
+Reset rules
+-----------
+
+.. list-table:: Resets
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_ni`` (bus domain)
+     - every register returns to its reset value. Transfers end with
+       ``PSLVERR`` as described under bus reset handling.
+   * - ``presetn_i`` alone
+     - the APB side returns to idle and ``PREADY`` goes low. A transfer cut by
+       it may or may not be performed. The next transfer waits until the bus
+       side has finished the cut one. ``presetn_i`` must be held for at least
+       four cycles of ``clk_i``.
+   * - ``tile_ctl_rst_ni`` alone
+     - no effect on the registers. The ``GRANTED`` bits fall with the
+       permits.
+
+Both ``rst_ni`` and ``presetn_i`` must be asserted at power-up. A transfer
+started in the first cycle after ``presetn_i`` alone is released waits until
+the crossing is idle and is then served.
+
+TAP port
+--------
+
+The TAP port has the same request and answer types as the APB port, with a
+valid and ready pair and a one-cycle answer valid. In this release the TAP
+controller is not built and the port is tied off at the top level.

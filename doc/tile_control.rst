@@ -1,0 +1,224 @@
+Tile control
+============
+
+Each core has a tile controller (``cpn_tile_ctl``) that prepares its tile for
+a test and returns it to service afterwards. Before any scan activity it
+drains the tile's fabric traffic and isolates the tile, and only then grants
+the test permit to the core slice. After the test it waits for scan to go
+quiet, resets the tile, removes the isolation and releases the drain. The
+permit, together with the live isolation acknowledge, gates scan enable, shift
+and the OCC request, so a tile that is not isolated never sees any of them.
+
+The controller runs on ``clk_i`` in the tile-control reset domain
+(``tile_ctl_rst_ni``), apart from the bus domain that holds the core slice.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``test_req_i``
+     - in
+     - the slice wants a test (level)
+   * - ``capture_req_i``
+     - in
+     - the slice wants a capture (level, held until answered)
+   * - ``scan_active_i``
+     - in
+     - the slice's scan enable is, or is about to be, high
+   * - ``grant_o``
+     - out
+     - test permit (level)
+   * - ``refuse_o``
+     - out
+     - the test was refused, held until ``test_req_i`` falls
+   * - ``scan_allow_o``
+     - out
+     - permit AND synchronized isolation acknowledge, registered
+   * - ``capture_done_o``, ``capture_err_o``
+     - out
+     - one-cycle answer to a capture request
+   * - ``settle_i``
+     - in
+     - settle time in cycles, from ``CORE_SETTLE``
+   * - ``drain_timeout_i``, ``iso_timeout_i``, ``reset_timeout_i``,
+       ``occ_timeout_i``
+     - in
+     - timeouts in cycles
+   * - ``drain_req_o``, ``drain_ack_i``
+     - out, in
+     - fabric drain handshake
+   * - ``iso_req_o``, ``iso_ack_i``
+     - out, in
+     - isolation handshake with the power controller
+   * - ``tile_rst_req_o``, ``tile_rst_ack_i``
+     - out, in
+     - tile reset handshake
+   * - ``occ_req_o``, ``occ_ack_i``
+     - out, in
+     - capture request to the tile's on-chip clock controller
+   * - ``err_o``
+     - out
+     - one-cycle error events (refused, OCC timeout, restore timeout)
+
+Every output toward the slice and the registers comes straight from a flop.
+The top level connects the default timeouts of the shared package: drain
+4096, isolation 1024, tile reset 1024 and OCC 256 cycles.
+
+Handshakes
+----------
+
+The drain, isolation, tile reset and OCC handshakes are four-phase: the
+request rises, the acknowledge rises, the request falls, the acknowledge falls.
+Each acknowledge passes a two-stage synchronizer, and the far side is expected
+to synchronize the request. The controller keeps three rules on every
+handshake:
+
+* a request is never raised while its synchronized acknowledge is high;
+* a request is never dropped before its acknowledge has arrived, even after a
+  timeout;
+* every request port comes straight from a flop.
+
+A wait starts in the first cycle in which the synchronized acknowledge differs
+from the request, and that includes waiting for an acknowledge left high to
+fall before a request may rise. A wait with timeout ``N`` times out in its
+``N + 1``-th cycle, and the error event follows one cycle later. The timeout
+is reported once per wait. The request then stays as it is, and the handshake
+completes normally if the acknowledge comes later.
+
+Test sequence
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Controller action
+     - Moves on when
+   * - Idle
+     - every request low
+     - ``test_req_i`` is high, no refusal is held, and every handshake is
+       idle (request and synchronized acknowledge low)
+   * - Drain
+     - raises ``drain_req_o``
+     - the drain acknowledge arrives
+   * - Isolate
+     - raises ``iso_req_o``
+     - the isolation acknowledge arrives
+   * - Granted
+     - ``grant_o`` high. ``scan_allow_o`` follows the isolation acknowledge.
+     - ``test_req_i`` falls
+   * - Quiesce
+     - ``grant_o`` and ``scan_allow_o`` low
+     - ``scan_active_i`` has been low for ``settle_i`` cycles with
+       ``scan_allow_o`` low, and the OCC request and acknowledge are both low
+   * - Tile reset
+     - raises ``tile_rst_req_o``, then drops it at its acknowledge
+     - the tile reset acknowledge has fallen again
+   * - Release isolation
+     - drops ``iso_req_o``
+     - the isolation acknowledge has fallen
+   * - Release drain
+     - drops ``drain_req_o``
+     - the drain, tile reset and OCC acknowledges are all low
+
+If ``test_req_i`` falls before the permit, the controller releases what it
+has raised (isolation first, then drain) without a tile reset, because the
+tile has seen no scan activity.
+
+The slice asks for a test while a layout names the core or while it still
+owns a stream test, so ``test_req_i`` falls only once the slice has drained.
+A new request that arrives during the release waits until the controller is
+idle.
+
+Captures
+--------
+
+While the permit is granted, a rising ``capture_req_i`` raises ``occ_req_o``
+once the synchronized OCC acknowledge is low. When the acknowledge arrives,
+``capture_done_o`` pulses and the request falls. The next capture can start
+only after ``capture_req_i`` has fallen and the acknowledge has fallen.
+
+Each capture request gets exactly one answer, ``capture_done_o`` or
+``capture_err_o``. An OCC timeout pulses ``capture_err_o`` and the OCC timeout
+error, and a later acknowledge then drops the request with no second answer.
+A capture request that the slice withdraws (because of a bus reset) gets no
+answer.
+
+The OCC request is raised only under the permit. Once raised it is held until
+its acknowledge arrives, even if the permit is withdrawn meanwhile, because
+the clock controller may already be pulsing the tile. The Quiesce step waits
+for it. The port register of ``occ_req_o`` is also gated by the synchronized
+isolation acknowledge.
+
+Timeouts and errors
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Timeout
+     - Outcome
+   * - Drain acknowledge in Drain
+     - ``drain_timeout_i``
+     - refused: ``refuse_o`` rises and the refused event pulses. The drain
+       request stays up until its acknowledge, then is released.
+   * - Isolation acknowledge in Isolate
+     - ``iso_timeout_i``
+     - refused, as above. Isolation and drain are then released in order.
+   * - OCC acknowledge (rise or fall)
+     - ``occ_timeout_i``
+     - OCC timeout event, and ``capture_err_o`` for a waiting capture
+   * - Quiesce
+     - ``reset_timeout_i``, counted from the start of Quiesce
+     - restore timeout event
+   * - any handshake during Quiesce, Tile reset, Release or the start-up
+       check
+     - that handshake's timeout
+     - restore timeout event
+
+A restore that has timed out keeps waiting, so the tile stays isolated until
+the missing acknowledge arrives. While it waits, a test request is refused at
+once, so the node holding the core's DATA header does not wait on a tile that
+may never return. ``refuse_o`` stays high until ``test_req_i`` falls, and
+``grant_o`` and ``refuse_o`` are never high together.
+
+The error events set the ``REFUSED``, ``OCC_TIMEOUT`` and ``RESTORE_TIMEOUT``
+bits of the core's ``CORE_STATUS`` register.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect on the controller
+   * - ``tile_ctl_rst_ni``
+     - every request to the tile (drain, isolation, tile reset, OCC) drops at
+       once. ``grant_o``, ``scan_allow_o`` and the other outputs toward the
+       slice fall on the second rising edge of ``clk_i`` after the reset is
+       asserted, so scan enable falls one cycle later. This reset is asserted
+       only together with the tiles' own resets.
+   * - ``rst_ni`` (bus domain) alone
+     - the slice drops ``test_req_i`` and ``capture_req_i``. The controller
+       withdraws the permit and runs the normal restore. An OCC request already
+       raised is held until its acknowledge arrives or the restore times out.
+
+The internal state and every output toward the slice use the reset released
+and asserted on clock edges (``rst_sync_ni``). Only the four request port
+flops use the asynchronous reset (``rst_ni``). A reset of one domain therefore
+never changes a signal of the other domain near its sampling edge.
+
+After its reset the controller waits two cycles for the acknowledge
+synchronizers to refill (they read high until then). If the isolation
+acknowledge is still high it runs the restore from the tile reset step, so
+the tile is reset before it is reconnected. Otherwise it waits for every
+acknowledge to fall. A test request is taken only after that, so a stale
+acknowledge can never grant a permit. In the restore after a reset the
+controller raises no request other than the tile reset.

@@ -1,0 +1,354 @@
+`include "cpn_assert.svh"
+
+module cpn_apb_if
+  import cpn_pkg::*;
+#(
+    parameter int unsigned SyncStages = 2
+) (
+    // apb
+    input  logic                pclk_i,
+    input  logic                presetn_i,
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [RegAddrW-1:0] paddr_i,
+    input  logic [   WordW-1:0] pwdata_i,
+    output logic [   WordW-1:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o,
+
+    // bus domain
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     bus_rst_ni,
+    output reg_req_t req_o,
+    output logic     req_valid_o,
+    input  logic     req_ready_i,
+    input  reg_rsp_t rsp_i,
+    input  logic     rsp_valid_i
+);
+
+  typedef enum logic [1:0] {
+    ApbIdle = 2'd0,
+    ApbWait = 2'd1,
+    ApbDone = 2'd2
+  } apb_state_e;
+
+  typedef enum logic [2:0] {
+    BusStart = 3'd0,
+    BusIdle  = 3'd1,
+    BusIssue = 3'd2,
+    BusWait  = 3'd3,
+    BusAck   = 3'd4
+  } bus_state_e;
+
+  localparam int unsigned StartW = $clog2(SyncStages + 1);
+  localparam int unsigned AgeLimit = SyncStages + 1;
+  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
+
+  // apb side
+  apb_state_e              apb_state_q;
+  apb_state_e              apb_state_d;
+  logic                    cross_req_q;
+  logic                    cross_req_d;
+  reg_req_t                hold_req_q;
+  logic                    hold_load;
+  logic                    ack_sync;
+  logic                    busy_sync;
+  logic                    crossing_free;
+  logic                    bus_reset_q;
+  logic                    bus_reset_sync;
+  logic                    bus_reset_clear;
+  logic                    pready_d;
+  logic                    pslverr_d;
+  logic       [ WordW-1:0] prdata_d;
+  logic       [  AgeW-1:0] req_age_q;
+  logic                    req_old;
+  logic                    req_clean_q;
+  logic                    pready_q;
+  logic                    pslverr_q;
+  logic       [ WordW-1:0] prdata_q;
+
+  // bus side
+  bus_state_e              bus_state_q;
+  bus_state_e              bus_state_d;
+  logic       [StartW-1:0] start_count_q;
+  logic                    req_sync;
+  logic                    armed_q;
+  logic                    refuse_stale;
+  logic                    ack_q;
+  logic                    busy_q;
+  reg_rsp_t                hold_rsp_q;
+
+  // The request fields and the answer cross without synchronizers. Each is
+  // written only while its side's handshake bit is low and is read only
+  // while that bit is high, so the paths are timed with a max-delay limit.
+
+  // Both status bits read high after a reset of the apb side until they have
+  // been sampled, so no request rises while the bus side may still be
+  // finishing one that the reset cut.
+  cpn_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b1)
+  ) u_ack_sync (
+      .clk_i (pclk_i),
+      .rst_ni(presetn_i),
+      .d_i   (ack_q),
+      .q_o   (ack_sync)
+  );
+
+  cpn_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b1)
+  ) u_busy_sync (
+      .clk_i (pclk_i),
+      .rst_ni(presetn_i),
+      .d_i   (busy_q),
+      .q_o   (busy_sync)
+  );
+
+  // bus reset capture
+  // A bus reset of any length sets this flag at once, even between two pclk
+  // edges. While it is set new transfers end with an error at once. It
+  // clears only once the crossing has returned to idle.
+  always_ff @(posedge pclk_i or negedge bus_rst_ni) begin
+    if (!bus_rst_ni) begin
+      bus_reset_q <= 1'b1;
+    end else if (bus_reset_clear) begin
+      bus_reset_q <= 1'b0;
+    end
+  end
+
+  // Reset low is safe here: the status bits above hold off any new request
+  // until this synchronizer has refilled too.
+  cpn_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b0)
+  ) u_bus_reset_sync (
+      .clk_i (pclk_i),
+      .rst_ni(presetn_i),
+      .d_i   (bus_reset_q),
+      .q_o   (bus_reset_sync)
+  );
+
+  assign crossing_free   = ~cross_req_q & ~ack_sync & ~busy_sync;
+  assign bus_reset_clear = bus_reset_sync & crossing_free & (apb_state_q != ApbWait);
+
+  // apb transfer
+  always_comb begin
+    apb_state_d = apb_state_q;
+    cross_req_d = cross_req_q;
+    hold_load = 1'b0;
+    pready_d = 1'b0;
+    pslverr_d = 1'b0;
+    prdata_d = '0;
+
+    unique case (apb_state_q)
+      ApbIdle: begin
+        if (psel_i) begin
+          if (bus_reset_sync) begin
+            pready_d = 1'b1;
+            pslverr_d = 1'b1;
+            apb_state_d = ApbDone;
+          end else if (crossing_free) begin
+            hold_load   = 1'b1;
+            cross_req_d = 1'b1;
+            apb_state_d = ApbWait;
+          end
+        end
+      end
+
+      // The flag ends a waiting transfer only if it was still seen low once
+      // the request was older than the flag's synchronizer delay. The reset
+      // then surely came after the request and the bus side will refuse it.
+      // Any other request may have been raised after a very short reset had
+      // already ended, and could be performed, so it waits for the bus
+      // side's own answer instead.
+      ApbWait: begin
+        if (ack_sync) begin
+          cross_req_d = 1'b0;
+          pready_d = 1'b1;
+          pslverr_d = hold_rsp_q.err;
+          prdata_d = hold_rsp_q.err ? '0 : hold_rsp_q.rdata;
+          apb_state_d = ApbDone;
+        end else if (bus_reset_sync && req_clean_q) begin
+          cross_req_d = 1'b0;
+          pready_d = 1'b1;
+          pslverr_d = 1'b1;
+          apb_state_d = ApbDone;
+        end
+      end
+
+      ApbDone: begin
+        apb_state_d = ApbIdle;
+      end
+
+      default: begin
+        apb_state_d = ApbIdle;
+      end
+    endcase
+  end
+
+  // request age
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      req_age_q   <= '0;
+      req_clean_q <= 1'b0;
+    end else if (!cross_req_q) begin
+      req_age_q   <= '0;
+      req_clean_q <= 1'b0;
+    end else begin
+      if (!req_old) begin
+        req_age_q <= req_age_q + 1'b1;
+      end
+      if (req_old && !bus_reset_sync) begin
+        req_clean_q <= 1'b1;
+      end
+    end
+  end
+
+  assign req_old = (req_age_q == AgeW'(AgeLimit));
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      apb_state_q <= ApbIdle;
+      cross_req_q <= 1'b0;
+      pready_q <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q <= '0;
+    end else begin
+      apb_state_q <= apb_state_d;
+      cross_req_q <= cross_req_d;
+      pready_q <= pready_d;
+      pslverr_q <= pslverr_d;
+      prdata_q <= prdata_d;
+    end
+  end
+
+  // Not reset: an apb reset alone may come while the bus side is still
+  // issuing these fields to the register file.
+  always_ff @(posedge pclk_i) begin
+    if (hold_load) begin
+      hold_req_q.write <= pwrite_i;
+      hold_req_q.addr  <= paddr_i;
+      hold_req_q.wdata <= pwrite_i ? pwdata_i : '0;
+    end
+  end
+
+  assign prdata_o  = prdata_q;
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+
+  // bus side
+  // After a reset the request is not trusted until the synchronizer has
+  // refilled. A request that is high then may predate the reset, so it is
+  // answered with an error and not performed.
+  cpn_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b1)
+  ) u_req_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (cross_req_q),
+      .q_o   (req_sync)
+  );
+
+  assign refuse_stale = (bus_state_q == BusIdle) & req_sync & ~armed_q;
+
+  always_comb begin
+    bus_state_d = bus_state_q;
+    unique case (bus_state_q)
+      BusStart: begin
+        if (start_count_q == StartW'(SyncStages)) begin
+          bus_state_d = BusIdle;
+        end
+      end
+
+      BusIdle: begin
+        if (req_sync) begin
+          bus_state_d = armed_q ? BusIssue : BusAck;
+        end
+      end
+
+      BusIssue: begin
+        if (req_ready_i) begin
+          bus_state_d = BusWait;
+        end
+      end
+
+      BusWait: begin
+        if (rsp_valid_i) begin
+          bus_state_d = BusAck;
+        end
+      end
+
+      BusAck: begin
+        if (!req_sync) begin
+          bus_state_d = BusIdle;
+        end
+      end
+
+      default: begin
+        bus_state_d = BusStart;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_state_q <= BusStart;
+      start_count_q <= '0;
+      armed_q <= 1'b0;
+      ack_q <= 1'b0;
+      busy_q <= 1'b0;
+    end else begin
+      bus_state_q <= bus_state_d;
+      if (bus_state_q == BusStart) begin
+        start_count_q <= start_count_q + 1'b1;
+      end
+      if (bus_state_q != BusStart && !req_sync) begin
+        armed_q <= 1'b1;
+      end
+      ack_q  <= (bus_state_d == BusAck);
+      busy_q <= (bus_state_d != BusIdle) && (bus_state_d != BusStart);
+    end
+  end
+
+  // not reset, for the same reason as the request fields
+  always_ff @(posedge clk_i) begin
+    if (refuse_stale) begin
+      hold_rsp_q.err   <= 1'b1;
+      hold_rsp_q.rdata <= '0;
+    end else if (bus_state_q == BusWait && rsp_valid_i) begin
+      hold_rsp_q <= rsp_i;
+    end
+  end
+
+  assign req_o = hold_req_q;
+  assign req_valid_o = (bus_state_q == BusIssue);
+
+  // apb checks
+  `CPN_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i, pclk_i, presetn_i)
+  `CPN_ASSERT(ApbReadyOneCycle, pready_o |=> !pready_o, pclk_i, presetn_i)
+  `CPN_ASSERT(ApbReqRiseWhenFree, $rose(cross_req_q) |-> $past(!ack_sync && !busy_sync), pclk_i,
+              presetn_i)
+  `CPN_ASSERT(ApbReqFallOnAnswer, $fell(cross_req_q) |-> $past
+                                  (ack_sync || (bus_reset_sync && req_clean_q)), pclk_i, presetn_i)
+  `CPN_ASSERT(ApbHoldStable, cross_req_q && $past(cross_req_q) |-> $stable(hold_req_q), pclk_i,
+              presetn_i)
+
+  // bus side checks
+  `CPN_ASSERT(BusValidHold, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
+              rst_ni)
+  `CPN_ASSERT(BusRspOnlyWhenWaiting, rsp_valid_i |-> bus_state_q == BusWait, clk_i, rst_ni)
+  `CPN_ASSERT(BusAckOnAnswer, $rose(ack_q) |-> $past(rsp_valid_i || refuse_stale), clk_i, rst_ni)
+  `CPN_ASSERT(BusStaleNotIssued, refuse_stale |=> !req_valid_o, clk_i, rst_ni)
+  `CPN_ASSERT(BusRspStable, ack_q && $past(ack_q) |-> $stable(hold_rsp_q), clk_i, rst_ni)
+  `CPN_ASSERT_KNOWN(BusStateKnown, bus_state_q, clk_i, rst_ni)
+  `CPN_ASSERT_KNOWN(ApbReadyKnown, pready_o, pclk_i, presetn_i)
+
+endmodule

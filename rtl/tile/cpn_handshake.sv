@@ -1,0 +1,105 @@
+`include "cpn_assert.svh"
+
+module cpn_handshake
+  import cpn_pkg::*;
+#(
+    parameter int unsigned SyncStages = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic port_rst_ni,
+
+    input logic                want_i,
+    input logic                allow_i,
+    input logic [TimeoutW-1:0] timeout_i,
+
+    output logic req_o,
+    input  logic ack_i,
+
+    output logic req_q_o,
+    output logic ack_o,
+    output logic timeout_o
+);
+
+  logic                ack_sync;
+  logic                req_q;
+  logic                req_d;
+  logic                port_req_q;
+  logic                waiting;
+  logic [TimeoutW-1:0] wait_count_q;
+  logic                expired_q;
+
+  // The ack reads high until the synchronizer has refilled after reset, so
+  // no request rises on an ack left over from before the reset.
+  cpn_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b1)
+  ) u_ack_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (ack_i),
+      .q_o   (ack_sync)
+  );
+
+  // four-phase rules
+  always_comb begin
+    req_d = req_q;
+    if (want_i && !req_q && !ack_sync) begin
+      req_d = 1'b1;
+    end else if (!want_i && req_q && ack_sync) begin
+      req_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= 1'b0;
+    end else begin
+      req_q <= req_d;
+    end
+  end
+
+  // The port copy is loaded beside req_q and is the only flop on
+  // port_rst_ni, so the request drops at once on that reset and nothing
+  // inside samples a flop that it resets.
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      port_req_q <= 1'b0;
+    end else begin
+      port_req_q <= req_d & allow_i;
+    end
+  end
+
+  // phase timer
+  assign waiting = req_q ^ ack_sync;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= '0;
+      expired_q <= 1'b0;
+    end else if (!waiting) begin
+      wait_count_q <= '0;
+      expired_q <= 1'b0;
+    end else if (!expired_q) begin
+      if (wait_count_q >= timeout_i) begin
+        expired_q <= 1'b1;
+      end else begin
+        wait_count_q <= wait_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign timeout_o = waiting & ~expired_q & (wait_count_q >= timeout_i);
+
+  assign req_o = port_req_q;
+  assign req_q_o = req_q;
+  assign ack_o = ack_sync;
+
+  `CPN_ASSERT(HsNoRiseOnAck, $rose(port_req_q) |-> !$past(ack_sync), clk_i, rst_ni && port_rst_ni)
+  `CPN_ASSERT(HsNoFallBeforeAck, $fell(port_req_q) && $past(allow_i) |-> $past(ack_sync), clk_i,
+              rst_ni && port_rst_ni)
+  `CPN_ASSERT(HsTimerBound, waiting && !expired_q |-> wait_count_q <= timeout_i, clk_i, rst_ni)
+  `CPN_ASSERT(HsTimeoutOnce, timeout_o |=> !timeout_o, clk_i, rst_ni)
+
+endmodule

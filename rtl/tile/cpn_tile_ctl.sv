@@ -1,0 +1,457 @@
+`include "cpn_assert.svh"
+
+module cpn_tile_ctl
+  import cpn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic rst_sync_ni,
+
+    // core slice
+    input  logic test_req_i,
+    input  logic capture_req_i,
+    input  logic scan_active_i,
+    output logic grant_o,
+    output logic refuse_o,
+    output logic scan_allow_o,
+    output logic capture_done_o,
+    output logic capture_err_o,
+
+    // settings
+    input logic [ SettleW-1:0] settle_i,
+    input logic [TimeoutW-1:0] drain_timeout_i,
+    input logic [TimeoutW-1:0] iso_timeout_i,
+    input logic [TimeoutW-1:0] reset_timeout_i,
+    input logic [TimeoutW-1:0] occ_timeout_i,
+
+    // tile
+    output logic drain_req_o,
+    input  logic drain_ack_i,
+    output logic iso_req_o,
+    input  logic iso_ack_i,
+    output logic tile_rst_req_o,
+    input  logic tile_rst_ack_i,
+    output logic occ_req_o,
+    input  logic occ_ack_i,
+
+    output core_err_t err_o
+);
+
+  localparam int unsigned SyncStages = 2;
+  localparam int unsigned StartW = $clog2(SyncStages + 1);
+
+  typedef enum logic [3:0] {
+    StStart     = 4'd0,
+    StIdle      = 4'd1,
+    StDrain     = 4'd2,
+    StIsolate   = 4'd3,
+    StGranted   = 4'd4,
+    StQuiesce   = 4'd5,
+    StResetRise = 4'd6,
+    StResetFall = 4'd7,
+    StUnisolate = 4'd8,
+    StUndrain   = 4'd9
+  } state_e;
+
+  // Every flop here is on rst_sync_ni except the request copies inside the
+  // handshakes, which are on rst_ni and drive only the tile ports.
+
+  state_e                   state_q;
+  state_e                   state_d;
+
+  logic      [  StartW-1:0] start_count_q;
+  logic                     start_done;
+
+  logic                     drain_want;
+  logic                     drain_req;
+  logic                     drain_ack;
+  logic                     drain_up;
+  logic                     drain_down;
+  logic                     drain_timeout;
+
+  logic                     iso_want;
+  logic                     iso_req;
+  logic                     iso_ack;
+  logic                     iso_up;
+  logic                     iso_down;
+  logic                     iso_timeout;
+
+  logic                     reset_want;
+  logic                     reset_req;
+  logic                     reset_ack;
+  logic                     reset_up;
+  logic                     reset_down;
+  logic                     reset_timeout;
+
+  logic                     occ_want;
+  logic                     occ_req;
+  logic                     occ_ack;
+  logic                     occ_up;
+  logic                     occ_down;
+  logic                     occ_timeout;
+
+  logic                     permit;
+  logic                     restoring;
+  logic                     refused_q;
+  logic                     refused_d;
+  logic                     refuse_event;
+  logic                     restore_event;
+  logic                     restore_failed_q;
+
+  logic      [ SettleW-1:0] settle_count_q;
+  logic                     settled;
+  logic      [TimeoutW-1:0] quiesce_count_q;
+  logic                     quiesce_expired_q;
+  logic                     quiesce_timeout;
+
+  logic                     capture_taken_q;
+  logic                     capture_answered_q;
+  logic                     occ_raise;
+  logic                     capture_done;
+  logic                     capture_err;
+
+  logic                     grant_q;
+  logic                     refuse_q;
+  logic                     scan_allow_q;
+  logic                     capture_done_q;
+  logic                     capture_err_q;
+  core_err_t                err_q;
+
+  // handshakes
+  cpn_handshake #(
+      .SyncStages(SyncStages)
+  ) u_drain (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_ni),
+      .port_rst_ni(rst_ni),
+      .want_i     (drain_want),
+      .allow_i    (1'b1),
+      .timeout_i  (drain_timeout_i),
+      .req_o      (drain_req_o),
+      .ack_i      (drain_ack_i),
+      .req_q_o    (drain_req),
+      .ack_o      (drain_ack),
+      .timeout_o  (drain_timeout)
+  );
+
+  cpn_handshake #(
+      .SyncStages(SyncStages)
+  ) u_iso (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_ni),
+      .port_rst_ni(rst_ni),
+      .want_i     (iso_want),
+      .allow_i    (1'b1),
+      .timeout_i  (iso_timeout_i),
+      .req_o      (iso_req_o),
+      .ack_i      (iso_ack_i),
+      .req_q_o    (iso_req),
+      .ack_o      (iso_ack),
+      .timeout_o  (iso_timeout)
+  );
+
+  cpn_handshake #(
+      .SyncStages(SyncStages)
+  ) u_reset (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_ni),
+      .port_rst_ni(rst_ni),
+      .want_i     (reset_want),
+      .allow_i    (1'b1),
+      .timeout_i  (reset_timeout_i),
+      .req_o      (tile_rst_req_o),
+      .ack_i      (tile_rst_ack_i),
+      .req_q_o    (reset_req),
+      .ack_o      (reset_ack),
+      .timeout_o  (reset_timeout)
+  );
+
+  // the live isolation ack gates the OCC request at its port register
+  cpn_handshake #(
+      .SyncStages(SyncStages)
+  ) u_occ (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_ni),
+      .port_rst_ni(rst_ni),
+      .want_i     (occ_want),
+      .allow_i    (iso_ack),
+      .timeout_i  (occ_timeout_i),
+      .req_o      (occ_req_o),
+      .ack_i      (occ_ack_i),
+      .req_q_o    (occ_req),
+      .ack_o      (occ_ack),
+      .timeout_o  (occ_timeout)
+  );
+
+  assign drain_up = drain_req & drain_ack;
+  assign drain_down = ~drain_req & ~drain_ack;
+  assign iso_up = iso_req & iso_ack;
+  assign iso_down = ~iso_req & ~iso_ack;
+  assign reset_up = reset_req & reset_ack;
+  assign reset_down = ~reset_req & ~reset_ack;
+  assign occ_up = occ_req & occ_ack;
+  assign occ_down = ~occ_req & ~occ_ack;
+
+  // start-up wait for the ack synchronizers
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      start_count_q <= '0;
+    end else if (!start_done) begin
+      start_count_q <= start_count_q + 1'b1;
+    end
+  end
+
+  assign start_done = (start_count_q == StartW'(SyncStages));
+
+  // Restore states only hold or drop a request. After a reset with the
+  // isolation ack still high the requests are already low, and raising
+  // isolation again as the ack falls would reconnect nothing.
+  assign permit = (state_q == StGranted);
+  assign restoring = (state_q == StStart) || (state_q == StQuiesce) ||
+                     (state_q == StResetRise) || (state_q == StResetFall) ||
+                     (state_q == StUnisolate) || (state_q == StUndrain);
+
+  always_comb begin
+    drain_want = 1'b0;
+    iso_want   = 1'b0;
+    unique case (state_q)
+      StDrain: begin
+        drain_want = 1'b1;
+      end
+      StIsolate, StGranted: begin
+        drain_want = 1'b1;
+        iso_want   = 1'b1;
+      end
+      StQuiesce, StResetRise, StResetFall: begin
+        drain_want = drain_req;
+        iso_want   = iso_req;
+      end
+      StUnisolate: begin
+        drain_want = drain_req;
+      end
+      default: ;
+    endcase
+  end
+
+  assign reset_want = (state_q == StResetRise);
+
+  // scan quiet time before the tile reset
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      settle_count_q <= '0;
+    end else if ((state_q != StQuiesce) || scan_active_i || scan_allow_q) begin
+      settle_count_q <= '0;
+    end else if (!settled) begin
+      settle_count_q <= settle_count_q + 1'b1;
+    end
+  end
+
+  assign settled = (settle_count_q >= settle_i);
+
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      quiesce_count_q   <= '0;
+      quiesce_expired_q <= 1'b0;
+    end else if (state_q != StQuiesce) begin
+      quiesce_count_q   <= '0;
+      quiesce_expired_q <= 1'b0;
+    end else if (!quiesce_expired_q) begin
+      if (quiesce_count_q >= reset_timeout_i) begin
+        quiesce_expired_q <= 1'b1;
+      end else begin
+        quiesce_count_q <= quiesce_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign quiesce_timeout = (state_q == StQuiesce) & ~quiesce_expired_q &
+                           (quiesce_count_q >= reset_timeout_i);
+
+  // sequence
+  always_comb begin
+    state_d = state_q;
+    refused_d = refused_q & test_req_i;
+    refuse_event = 1'b0;
+
+    unique case (state_q)
+      StStart: begin
+        if (start_done) begin
+          state_d = iso_ack ? StResetRise : StUnisolate;
+        end
+      end
+
+      StIdle: begin
+        if (test_req_i && !refused_q && drain_down && iso_down && reset_down && occ_down) begin
+          state_d = StDrain;
+        end
+      end
+
+      StDrain: begin
+        if (!test_req_i) begin
+          state_d = StUndrain;
+        end else if (drain_up) begin
+          state_d = StIsolate;
+        end else if (drain_timeout) begin
+          refused_d = 1'b1;
+          refuse_event = 1'b1;
+          state_d = StUndrain;
+        end
+      end
+
+      StIsolate: begin
+        if (!test_req_i) begin
+          state_d = StUnisolate;
+        end else if (iso_up) begin
+          state_d = StGranted;
+        end else if (iso_timeout) begin
+          refused_d = 1'b1;
+          refuse_event = 1'b1;
+          state_d = StUnisolate;
+        end
+      end
+
+      StGranted: begin
+        if (!test_req_i) begin
+          state_d = StQuiesce;
+        end
+      end
+
+      StQuiesce: begin
+        if (settled && occ_down) begin
+          state_d = StResetRise;
+        end
+      end
+
+      StResetRise: begin
+        if (reset_up) begin
+          state_d = StResetFall;
+        end
+      end
+
+      StResetFall: begin
+        if (reset_down) begin
+          state_d = StUnisolate;
+        end
+      end
+
+      StUnisolate: begin
+        if (iso_down) begin
+          state_d = StUndrain;
+        end
+      end
+
+      StUndrain: begin
+        if (drain_down && reset_down && occ_down) begin
+          state_d = StIdle;
+        end
+      end
+
+      default: begin
+        state_d = StStart;
+      end
+    endcase
+
+    // A test asked for while a restore is stuck is refused at once, so the
+    // node holding its header does not wait on a tile that may never return.
+    if (restoring && restore_failed_q && test_req_i && !refused_q) begin
+      refused_d = 1'b1;
+      refuse_event = 1'b1;
+    end
+  end
+
+  assign restore_event = restoring & (drain_timeout | iso_timeout | reset_timeout | occ_timeout |
+                                      quiesce_timeout);
+
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      state_q <= StStart;
+      refused_q <= 1'b0;
+      restore_failed_q <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      refused_q <= refused_d;
+      if (state_q == StIdle) begin
+        restore_failed_q <= 1'b0;
+      end else if (restore_event) begin
+        restore_failed_q <= 1'b1;
+      end
+    end
+  end
+
+  // capture handshake
+  // A request outlives the permit until its ack comes, because the clock
+  // controller may already be pulsing the tile. Each capture request from
+  // the slice gets one answer, done or error, and none once it is withdrawn.
+  assign occ_raise = permit & iso_ack & capture_req_i & ~capture_taken_q & ~capture_answered_q &
+                     occ_down;
+  assign occ_want = occ_raise | (occ_req & ~occ_ack);
+
+  assign capture_done = occ_up & capture_taken_q & ~capture_answered_q & capture_req_i;
+  assign capture_err = occ_timeout & ~capture_answered_q & capture_req_i;
+
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      capture_taken_q <= 1'b0;
+      capture_answered_q <= 1'b0;
+    end else if (!capture_req_i) begin
+      capture_taken_q <= 1'b0;
+      capture_answered_q <= 1'b0;
+    end else begin
+      if (occ_raise) begin
+        capture_taken_q <= 1'b1;
+      end
+      if (capture_done || capture_err) begin
+        capture_answered_q <= 1'b1;
+      end
+    end
+  end
+
+  // outputs to the slice and the registers
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      grant_q <= 1'b0;
+      refuse_q <= 1'b0;
+      scan_allow_q <= 1'b0;
+      capture_done_q <= 1'b0;
+      capture_err_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      grant_q <= permit;
+      refuse_q <= refused_q;
+      scan_allow_q <= permit & iso_ack;
+      capture_done_q <= capture_done;
+      capture_err_q <= capture_err;
+      err_q.refused <= refuse_event;
+      err_q.occ_timeout <= occ_timeout;
+      err_q.restore_timeout <= restore_event;
+    end
+  end
+
+  assign grant_o = grant_q;
+  assign refuse_o = refuse_q;
+  assign scan_allow_o = scan_allow_q;
+  assign capture_done_o = capture_done_q;
+  assign capture_err_o = capture_err_q;
+  assign err_o = err_q;
+
+  // checks
+  `CPN_ASSERT(TcPermitIsolated, permit |-> iso_up && drain_up, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcAllowNeedsGrant, scan_allow_o |-> grant_o, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcAllowNeedsIsoAck, scan_allow_o |-> $past(iso_ack), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcGrantOrRefuse, !(grant_o && refuse_o), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcOccRiseNeedsPermit, $rose(occ_req) |-> $past(permit), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcOccPortNeedsIsolation, occ_req_o |-> iso_req_o, clk_i, rst_sync_ni && rst_ni)
+  `CPN_ASSERT(TcOccDropsAtAck, occ_up |=> !occ_req, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcIsoHeldWhileScan, $fell(iso_req) |-> !scan_allow_o && !scan_active_i && occ_down,
+              clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcNoGrantWhileRefused, refused_q |-> !permit, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcDrainBounded, state_q == StDrain && drain_timeout |=> state_q != StDrain, clk_i,
+              rst_sync_ni)
+  `CPN_ASSERT(TcIsolateBounded, state_q == StIsolate && iso_timeout |=> state_q != StIsolate,
+              clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcQuiesceTimerBound, quiesce_count_q <= reset_timeout_i, clk_i, rst_sync_ni)
+  `CPN_ASSERT_KNOWN(TcStateKnown, state_q, clk_i, rst_sync_ni)
+  `CPN_COVER(TcCoverRefuse, refuse_event, clk_i, rst_sync_ni)
+  `CPN_COVER(TcCoverLateOcc, occ_timeout ##[1:$] occ_up, clk_i, rst_sync_ni)
+
+endmodule

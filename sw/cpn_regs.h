@@ -1,0 +1,74 @@
+#ifndef CPN_REGS_H
+#define CPN_REGS_H
+
+/* byte offsets from the base of the block */
+#define CPN_ID                      0x000u
+#define CPN_CTRL                    0x004u
+#define CPN_WIDTH                   0x008u
+#define CPN_ERR                     0x00Cu
+#define CPN_IRQ_EN                  0x010u
+#define CPN_STALE_CNT               0x014u
+#define CPN_CRC_CNT                 0x018u
+#define CPN_EPOCH                   0x01Cu
+
+#define CPN_CORE_BASE               0x400u
+#define CPN_CORE_STRIDE             0x100u
+#define CPN_CORE_STATUS(c)          (CPN_CORE_BASE + CPN_CORE_STRIDE * (unsigned)(c) + 0x00u)
+#define CPN_CORE_SETTLE(c)          (CPN_CORE_BASE + CPN_CORE_STRIDE * (unsigned)(c) + 0x04u)
+
+/* ID */
+#define CPN_ID_CODE_SHIFT           16u
+#define CPN_ID_CODE_MASK            0xFFFF0000u
+#define CPN_ID_CODE                 0xC0E5u
+#define CPN_ID_VERSION_SHIFT        8u
+#define CPN_ID_VERSION_MASK         0x0000FF00u
+#define CPN_ID_VERSION              0x01u
+#define CPN_ID_CORES_SHIFT          0u
+#define CPN_ID_CORES_MASK           0x000000FFu
+
+/* CTRL */
+#define CPN_CTRL_COUNTER_CLEAR      0x00000001u
+
+/* WIDTH */
+#define CPN_WIDTH_LANES_SHIFT       0u
+#define CPN_WIDTH_LANES_MASK        0x00000003u
+#define CPN_WIDTH_8                 0u
+#define CPN_WIDTH_16                1u
+#define CPN_WIDTH_32                2u
+
+/* ERR and IRQ_EN */
+#define CPN_ERR_HEADER              0x00000001u
+#define CPN_ERR_CRC                 0x00000002u
+#define CPN_ERR_CFG_REJECT          0x00000004u
+#define CPN_ERR_CFG_EPOCH           0x00000008u
+#define CPN_ERR_STALE               0x00000010u
+#define CPN_ERR_LAYOUT_MISMATCH     0x00000020u
+#define CPN_ERR_DISAGREE            0x00000040u
+#define CPN_ERR_CORE                0x00000080u
+#define CPN_ERR_W1C_MASK            0x0000007Fu
+#define CPN_IRQ_EN_MASK             0x000000FFu
+
+/* STALE_CNT and CRC_CNT */
+#define CPN_COUNT_MASK              0x0000FFFFu
+
+/* EPOCH */
+#define CPN_EPOCH_ACTIVE_SHIFT      0u
+#define CPN_EPOCH_ACTIVE_MASK       0x0000000Fu
+#define CPN_EPOCH_ACTIVE_VALID      0x00000010u
+#define CPN_EPOCH_PENDING_SHIFT     8u
+#define CPN_EPOCH_PENDING_MASK      0x00000F00u
+#define CPN_EPOCH_PENDING_VALID     0x00001000u
+
+/* CORE_STATUS(c) */
+#define CPN_CORE_STATUS_FAIL        0x00000001u
+#define CPN_CORE_STATUS_REFUSED     0x00000002u
+#define CPN_CORE_STATUS_OCC_TIMEOUT 0x00000004u
+#define CPN_CORE_STATUS_RESTORE_TIMEOUT 0x00000008u
+#define CPN_CORE_STATUS_ERR_MASK    0x0000000Eu
+#define CPN_CORE_STATUS_GRANTED     0x00000100u
+
+/* CORE_SETTLE(c) */
+#define CPN_CORE_SETTLE_MASK        0x0000000Fu
+#define CPN_CORE_SETTLE_RESET       2u
+
+#endif
