@@ -185,11 +185,17 @@ module cpn_node_extract
   logic  [     AssemblerW-1:0] merged;
   logic  [     AssemblerW-1:0] store_d;
   logic  [AssemblerCountW-1:0] count_d;
+  logic                        old_done_q;
+  logic                        have_word_q;
+  logic                        boundary_d;
+  logic  [AssemblerCountW-1:0] old_left_d;
+  mode_e                       mode_d;
+  logic  [AssemblerCountW-1:0] width_d;
 
   assign current_compare = current_mode_q == ModeCompare;
   assign current_width = current_compare ? AssemblerCountW'(CompareWordBits) : AssemblerCountW'(StreamWordBits);
-  assign old_done = boundary_q && (old_left_q == '0);
-  assign have_word = (current_mode_q != ModeOff) && (count_q >= current_width);
+  assign old_done = old_done_q;
+  assign have_word = have_word_q;
 
   assign word_valid_o = old_done ? marker_q : (have_word && word_credit_i);
   assign pop = !old_done && word_valid_o && word_ready_i;
@@ -234,6 +240,38 @@ module cpn_node_extract
     end
   end
 
+  // word offer flags
+  // Both flags are registered from the next state, so the shift-word handshake
+  // starts at a flop and not behind the count and boundary compares.
+  always_comb begin
+    boundary_d = boundary_q;
+    old_left_d = old_left_q;
+    mode_d = current_mode_q;
+    if (pop && boundary_q) begin
+      old_left_d = old_left_q - current_width;
+    end
+    if (open_boundary) begin
+      boundary_d = 1'b1;
+      old_left_d = count_d;
+    end
+    if (switch_now) begin
+      boundary_d = 1'b0;
+      mode_d = next_mode_q;
+    end
+  end
+
+  assign width_d = (mode_d == ModeCompare) ? AssemblerCountW'(CompareWordBits) : AssemblerCountW'(StreamWordBits);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_done_q <= 1'b0;
+      have_word_q <= 1'b0;
+    end else begin
+      old_done_q <= boundary_d && (old_left_d == '0);
+      have_word_q <= (mode_d != ModeOff) && (count_d >= width_d);
+    end
+  end
+
   // attribute change at a layout switch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,6 +313,10 @@ module cpn_node_extract
       || (a2_valid_q && (a2_field || a2_switch_q.valid)) || boundary_q;
   assign bits_o = count_q;
 
+  `CPN_ASSERT(ExtractOldDoneFlag, old_done_q == (boundary_q && (old_left_q == '0)), clk_i, rst_ni)
+  `CPN_ASSERT(ExtractHaveWordFlag,
+              have_word_q == ((current_mode_q != ModeOff) && (count_q >= current_width)), clk_i,
+              rst_ni)
   `CPN_ASSERT(ExtractPushReady, a2_advance |-> entry_valid_o && entry_ready_i, clk_i, rst_ni)
   `CPN_ASSERT(ExtractEntryHold, entry_valid_o && !entry_ready_i |=> entry_valid_o && $stable
                                 (entry_o), clk_i, rst_ni)
