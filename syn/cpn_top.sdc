@@ -1,0 +1,121 @@
+# Times are in ps and loads in fF, the units of the ASAP7 libraries.
+#
+# Timed at every stage: every register-to-register path within a clock and
+# every data port against its own clock.
+#
+# Timed once the reset nets are buffered (TIME_RESET_PINS set): recovery and
+# removal at the reset pins, and the reset-to-output paths of the bus and
+# tile-control reset domains. Both domains are cleared by synchronous-assert
+# reset synchronizers on clk_i, so a path from a synchronizer through the
+# reset pin of a register in one domain into a register of the other domain
+# is an ordinary data path.
+#
+# Never timed: paths between the three clocks, the four reset ports, the tile
+# acknowledge inputs, and reset-to-output paths that end in the domain they
+# started in.
+
+# clocks: bus 400 MHz, APB 50 MHz, TAP 20 MHz
+set bus_period 2500
+set apb_period 20000
+set tap_period 50000
+
+create_clock -name clk_i -period $bus_period [get_ports clk_i]
+create_clock -name pclk_i -period $apb_period [get_ports pclk_i]
+create_clock -name tck_i -period $tap_period [get_ports tck_i]
+
+# Every crossing between these clocks goes through a synchronizer under a
+# four-phase handshake, and the word it carries is held while the request is
+# up, so no path between them needs a timing relation.
+set_clock_groups -asynchronous \
+  -group [get_clocks clk_i] \
+  -group [get_clocks pclk_i] \
+  -group [get_clocks tck_i]
+
+# port groups
+set bus_inputs [get_ports {in_data_i[*] in_valid_i out_ready_i scan_out_i[*]}]
+set bus_outputs [get_ports {in_ready_o out_data_o[*] out_valid_o scan_in_o[*] scan_en_o[*] shift_o[*] occ_req_o[*] drain_req_o[*] iso_req_o[*] tile_rst_req_o[*] irq_o}]
+set ack_inputs [get_ports {occ_ack_i[*] drain_ack_i[*] iso_ack_i[*] tile_rst_ack_i[*]}]
+set apb_inputs [get_ports {psel_i penable_i pwrite_i paddr_i[*] pwdata_i[*]}]
+set apb_outputs [get_ports {prdata_o[*] pready_o pslverr_o}]
+set tap_inputs [get_ports {tms_i tdi_i}]
+set tap_outputs [get_ports tdo_o]
+set reset_inputs [get_ports {rst_ni tile_ctl_rst_ni presetn_i trst_ni}]
+
+# port delays, a fifth of the period at most and a small floor for hold
+set_input_delay -max [expr {0.2 * $bus_period}] -clock clk_i $bus_inputs
+set_input_delay -min 50 -clock clk_i $bus_inputs
+set_output_delay -max [expr {0.2 * $bus_period}] -clock clk_i $bus_outputs
+set_output_delay -min 0 -clock clk_i $bus_outputs
+
+set_input_delay -max [expr {0.2 * $bus_period}] -clock clk_i $ack_inputs
+set_input_delay -min 50 -clock clk_i $ack_inputs
+
+set_input_delay -max [expr {0.2 * $apb_period}] -clock pclk_i $apb_inputs
+set_input_delay -min 200 -clock pclk_i $apb_inputs
+set_output_delay -max [expr {0.2 * $apb_period}] -clock pclk_i $apb_outputs
+set_output_delay -min 0 -clock pclk_i $apb_outputs
+
+set_input_delay -max [expr {0.2 * $tap_period}] -clock tck_i $tap_inputs
+set_input_delay -min 500 -clock tck_i $tap_inputs
+set_output_delay -max [expr {0.2 * $tap_period}] -clock tck_i $tap_outputs
+set_output_delay -min 0 -clock tck_i $tap_outputs
+
+# port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+  [concat $bus_inputs $ack_inputs $apb_inputs $tap_inputs $reset_inputs]
+set_load 2 [all_outputs]
+
+# The acknowledges come from the tile's own controllers, asynchronous to
+# clk_i, and each enters a two-flop synchronizer. Their delays above are kept
+# so that every data port has one.
+set_false_path -from $ack_inputs
+
+# The reset ports are asynchronous to every clock. Each one enters a reset
+# synchronizer or a register's reset pin, so no path from them is timed.
+set_false_path -from $reset_inputs
+
+# registers of one reset domain on clk_i, by their set and reset pins
+proc reset_domain_pins {clock pattern outside} {
+  set cleared {}
+  set async_pins {}
+  foreach pin [all_registers -clock $clock -async_pins] {
+    set name [get_full_name $pin]
+    if {[string match $pattern $name] != $outside} {
+      lappend async_pins $pin
+      dict set cleared [get_full_name [$pin instance]] 1
+    }
+  }
+  set data_pins {}
+  foreach pin [all_registers -clock $clock -data_pins] {
+    if {[dict exists $cleared [get_full_name [$pin instance]]]} {
+      lappend data_pins $pin
+    }
+  }
+  return [list $async_pins $data_pins]
+}
+
+# Reset pins are timed only once the reset nets are buffered. Before
+# placement a reset net is one unbuffered net to thousands of pins, and its
+# delay says nothing about the final tree. The router flow sets
+# TIME_RESET_PINS in the environment from placement on.
+set time_reset_pins [expr {[info exists ::env(TIME_RESET_PINS)] && $::env(TIME_RESET_PINS)}]
+
+if {!$time_reset_pins} {
+  set_false_path -to [all_registers -async_pins]
+} else {
+  # A register cleared by a synchronous-assert reset can feed a register of
+  # the other reset domain on the same clock, and only the paths through the
+  # set and reset pins show that.
+  set sta_preset_clear_arcs_enabled 1
+
+  # A path through a reset pin into a register cleared by the same
+  # synchronizer is not timed. That register is still held in reset at the
+  # edge that would capture the path, and a release leaves the launching
+  # register unchanged.
+  lassign [reset_domain_pins clk_i *u_tile_ctl.* 0] tile_async_pins tile_data_pins
+  lassign [reset_domain_pins clk_i *u_tile_ctl.* 1] bus_async_pins bus_data_pins
+  set_false_path -from [get_cells {u_rst_bus.stage_q*}] \
+    -through $bus_async_pins -to $bus_data_pins
+  set_false_path -from [get_cells {u_rst_tile.stage_q*}] \
+    -through $tile_async_pins -to $tile_data_pins
+}
