@@ -361,5 +361,5 @@ TAP port
 --------
 
 The TAP port has the same request and answer types as the APB port, with a
-valid and ready pair and a one-cycle answer valid. In this release the TAP
-controller is not built and the port is tied off at the top level.
+valid and ready pair and a one-cycle answer valid. The JTAG side of the port
+is described in the test access port chapter.

@@ -86,6 +86,11 @@ module cpn_top
   logic     apb_req_ready;
   reg_rsp_t apb_rsp;
   logic     apb_rsp_valid;
+  reg_req_t tap_req;
+  logic     tap_req_valid;
+  logic     tap_req_ready;
+  reg_rsp_t tap_rsp;
+  logic     tap_rsp_valid;
 
   width_e                           width;
   stream_evt_t                      ingress_evt;
@@ -130,11 +135,11 @@ module cpn_top
     .apb_req_ready_o  (apb_req_ready),
     .apb_rsp_o        (apb_rsp),
     .apb_rsp_valid_o  (apb_rsp_valid),
-    .tap_req_i        ('0),
-    .tap_req_valid_i  (1'b0),
-    .tap_req_ready_o  (),
-    .tap_rsp_o        (),
-    .tap_rsp_valid_o  (),
+    .tap_req_i        (tap_req),
+    .tap_req_valid_i  (tap_req_valid),
+    .tap_req_ready_o  (tap_req_ready),
+    .tap_rsp_o        (tap_rsp),
+    .tap_rsp_valid_o  (tap_rsp_valid),
     .width_o          (width),
     .evt_i            (stream_evt),
     .active_i         (active_layout),
@@ -147,8 +152,22 @@ module cpn_top
     .irq_o            (irq_o)
   );
 
-  // the TAP is not built yet: it answers no instruction and drives TDO low
-  assign tdo_o = 1'b0;
+  // tap
+  cpn_tap u_tap (
+    .tck_i        (tck_i),
+    .trst_ni      (trst_ni),
+    .tms_i        (tms_i),
+    .tdi_i        (tdi_i),
+    .tdo_o        (tdo_o),
+    .clk_i        (clk_i),
+    .rst_ni       (rst_bus_n),
+    .bus_rst_ni   (rst_ni),
+    .req_o        (tap_req),
+    .req_valid_o  (tap_req_valid),
+    .req_ready_i  (tap_req_ready),
+    .rsp_i        (tap_rsp),
+    .rsp_valid_i  (tap_rsp_valid)
+  );
 
   // stream events, stale and layout verdicts counted once at node 0
   always_comb begin
