@@ -1,0 +1,119 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and by recomputing its budgets. Every finding that could be shown with a failing case is listed below with the fix now in the design. The first sixteen come from the review and the last five from a second reading of the architecture. A test named in the last column is a test of the top-level testbench unless it is marked as a node test. Where no test covers a finding yet, the column says pending.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 36 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A core that joins a running test misses its first patterns. CONFIG and DATA of a new epoch arrive back to back at 16 tiles, and tile 5 needs 1,000 cycles to drain. The node does not wait for the test permit, so pattern 0 never reaches the chains, compare mode reads the missing result as a pass, and the core starts in mid-pattern once the permit comes.
+     - Serious
+     - Stage A holds the DATA header that activates the core until the permit is granted or refused. Isolation starts as soon as the layout is pending, and the stream sends CONFIG ahead of the last packet of the old layout, so the hold is normally zero and the 32-cycle gap is kept. A refused core is off for that epoch, is flagged, and never reads as a pass.
+     - ``join_slow_drain``, ``join_drain_timeout``, node ``join_slow`` and ``join_refuse``. Gap with CONFIG sent ahead pending.
+   * - S2
+     - A core that leaves loses its last responses and breaks its capture handshake. The next CONFIG removes core 15 while its last shift words are still in the final frame of the old layout. The permit drops with shift words queued and the capture of the last pattern in flight.
+     - Serious
+     - The test ends in stream order. Stage A sends an end marker behind the last shift word, and the slice releases ownership only when it has drained, with empty queues, an idle sequencer and OCC request and ack both low.
+     - ``leave_boundary``, ``leave_mid_pattern``, node ``leave``
+   * - S3
+     - A bus reset or a shutdown in a capture window drops the OCC request before its ack. The OCC on its own clock then pulses the tile after the tile reset and leaves its ack high for the next test.
+     - Serious
+     - The OCC handshake is kept in the tile-control reset domain and holds its request until the ack or a timeout. Restore starts only when request and ack are both low and scan enable has been low for the settle time.
+     - pending
+   * - S4
+     - An error with words already queued hangs the stream. The OCC never acknowledges and the core goes into error, but words already tagged with insert counts wait at stage B for bits that never come.
+     - Serious
+     - A core in error keeps taking its queued shift words at one per cycle and returns zero out words. An assertion bounds the wait at stage B.
+     - ``occ_dead``. Drain timeout in mid-packet pending.
+   * - S5
+     - A stale ack grants the permit to a tile that is being released. ``tile_ctl_rst_ni`` pulses alone during a test, and after reset the controller raises drain and isolation again, finds both synchronized acks still high, and grants the permit to a tile that is being reconnected without a tile reset. A late ack after a timeout does the same.
+     - Serious
+     - A request is never raised while its ack is high and never dropped before its ack arrives, so a timeout flags the error and waits. After reset the restore sequence runs first if the isolation ack is high, and the permit is ANDed with the live isolation ack.
+     - pending
+   * - S6
+     - A register launch replaces the tester's pending layout without a flag. The tester sends CONFIG for epoch E2, software launches its own layout with epoch E2 behind it, and DATA for E2 is unpacked with the software layout.
+     - Serious
+     - The top bit of the epoch names the source of the layout, and the ingress rejects a stream CONFIG with that bit set. LAUNCH is refused while a layout is pending or a launch is outstanding, and staging writes are refused during a launch.
+     - pending
+   * - M1
+     - Stream mode cannot keep one word per cycle. A 168-bit stream field carries 21 shift words in 5.25 bus words, and with an 8-entry queue stage B holds the stream for 7 + L cycles in every frame.
+     - Moderate
+     - Stream fields are limited to 64 bits and compare fields to 240 bits. The word queue has 16 entries, and the node latency L is at most 6 cycles, which is stated and checked.
+     - pending
+   * - M2
+     - Capture is hidden only when the pattern length is a multiple of the field. In compare mode with mask reload off a pattern takes 38 words, which 7-word fields do not divide, so captures fall inside fields and every node stalls.
+     - Moderate
+     - Mask and init words are taken during the capture, and their zero out words are released at once.
+     - pending
+   * - M3
+     - One register per stage cannot run at full rate. A combinational ready through 74 stages takes over 2.5 ns, and a registered ready halves the rate.
+     - Moderate
+     - A two-entry skid buffer is placed at every stage boundary.
+     - pending
+   * - M4
+     - A test cannot end without another DATA packet. A CONFIG that turns every core off, with no DATA after it, leaves the old layout active and the tiles isolated.
+     - Moderate
+     - A DATA packet with a frame count of zero is legal and applies the pending layout, and LAUNCH can append one.
+     - pending
+   * - M5
+     - The pattern tool and the models disagree on the number of launch-on-capture pulses. Two pulses give F(F(s)) in the tile, while the tool took F(s) from kyupy.
+     - Moderate
+     - The specification states two pulses, and the pattern tool simulates them as two time frames with X marks carried across.
+     - pending
+   * - M6
+     - LBIST start and stream activation can both succeed in the same cycle.
+     - Moderate
+     - Each core slice has one owner register, set by a single arbiter with fixed priority.
+     - pending
+   * - M7
+     - After a short bus reset an APB access is answered with an error and is still performed.
+     - Moderate
+     - The crossings are four-phase. After its reset a side ignores a request until it has seen it low, and a requester that was answered with an error waits for the ack to fall before its next request.
+     - pending
+   * - M8
+     - A first CONFIG that carries the reset epoch is ignored without a flag.
+     - Moderate
+     - No layout is valid after reset, and an accepted CONFIG with the active epoch is rejected with a configuration error.
+     - pending
+   * - m1
+     - The frame-length check uses the active layout, so a layout change that shortens the frame drops the first packet of the new epoch.
+     - Minor
+     - The check uses the layout that the epoch of the header selects.
+     - pending
+   * - m2
+     - The 16-cycle capture window leaves room for a settle of at most 2 cycles.
+     - Minor
+     - The default settle is 2 cycles, and the specification gives the window length for the OCC clock of the testbench.
+     - pending
+   * - R1
+     - The bus reset asserts asynchronously, so signals from the bus domain into the tile controllers, which keep running on the same clock, can change between clock edges.
+     - Serious
+     - Flops whose outputs cross between the bus and tile-control reset domains are reset by resets that assert and release on ``clk_i``, and their paths are timed as data paths. The top level makes ``rst_bus_sync_n`` and ``rst_tile_sync_n`` with a reset synchronizer whose assertion is synchronous.
+     - pending
+   * - R2
+     - The ring generator is never cleared, so a second test starts from the state that the first one left and loads the wrong stimulus.
+     - Serious
+     - The ring is cleared at the first init word of every pattern, and the pattern tool and the model start every pattern from zero.
+     - pending
+   * - R3
+     - A short bus reset leaves an outstanding APB access waiting forever.
+     - Serious
+     - The bus reset sets a flag asynchronously. The flag is synchronized into the APB clock and held until the outstanding access has been ended with an error. The TAP is not built yet.
+     - pending
+   * - R4
+     - A LAUNCH accepted while a stream CONFIG is arriving overwrites that layout.
+     - Serious
+     - The refusal is decided at the point where the launched packet is inserted. Launch is not built yet, and the rule is part of the specification.
+     - pending
+   * - R5
+     - After a reset in mid-word at a width of 8 or 16 bits, the ingress never finds SYNC again.
+     - Serious
+     - While unsynchronized, the ingress compares the last 32 bits received with SYNC after every lane transfer. The four bytes of the SYNC code all differ, so no rotation of it matches.
+     - pending

@@ -1,0 +1,22 @@
+Coreopsis-PSN
+=============
+
+Coreopsis-PSN is a packetized scan network that carries compressed scan data between one stream source and up to 24 cores over a shared 32-bit stream. Each core's node takes its own bits out of a repeating payload frame and writes its responses back into the same positions, and a tile controller per core isolates the tile before any scan activity.
+
+.. toctree::
+   :maxdepth: 2
+
+   stream
+   core_streams
+   epoch
+   node
+   core_slice
+   tile_control
+   bus_port
+   registers
+   clocks_resets
+   interface
+   verification
+   pattern_tool
+   design_review
+   known_issues

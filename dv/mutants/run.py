@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the RTL and run the test that should catch it.
+
+A mutant is killed only by a failing test: a FAIL line, an assertion or the
+testbench's cycle watchdog. A build error or a wall-clock time-out is no kill.
+"""
+import argparse
+import os
+import shutil
+import signal
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from regress import read_rows, run_rows, stop  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+COLUMNS = ("id", "unit", "file", "line", "old", "new", "class", "test")
+VERDICT = {"fail": "killed", "assertion": "killed", "pass": "survived"}
+
+
+def read_table(path):
+    rows = []
+    for line in Path(path).read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"{path}: cannot read row: {line}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def make_copy(mutant):
+    """Copies rtl/ and dv/ to build/mutants/<id>/ and applies the fault there."""
+    copy = ROOT / "build/mutants" / mutant["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=ignore)
+    target = copy / mutant["file"]
+    if not target.is_file():
+        return None, "file gone"
+    lines = target.read_text().split("\n")
+    number = int(mutant["line"])
+    if number > len(lines) or lines[number - 1].split("//")[0].strip() != mutant["old"]:
+        return None, "line gone"
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + mutant["new"]
+    target.write_text("\n".join(lines))
+    return copy, None
+
+
+def test_row(tests, name):
+    row = dict(tests[name])
+    row["kind"] = "sim"
+    return row
+
+
+def run_mutant(mutant, tests):
+    if mutant["test"] not in tests:
+        return "no such test in the test list"
+    copy, problem = make_copy(mutant)
+    if problem:
+        return problem
+    result = run_rows([test_row(tests, mutant["test"])], root=copy, jobs=1, report=lambda line: None)
+    status, reason, _ = result[mutant["test"]]
+    return VERDICT.get(status, f"{reason}, no kill")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    parser.add_argument("--tests", default=str(ROOT / "dv/tests/regress.tsv"))
+    parser.add_argument("--units", help="file listing the units whose mutants run")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
+
+    units = None
+    if args.units:
+        units = [w for line in Path(args.units).read_text().splitlines() for w in line.split("#")[0].split()]
+        if not units:
+            print(f"no unit is listed in {args.units}, so no mutant ran")
+            print("0 killed, 0 survived")
+            return 0
+    mutants = [m for m in read_table(args.table) if units is None or m["unit"] in units]
+    missing = sorted(set(units or []) - {m["unit"] for m in mutants})
+    if missing:
+        print(f"units listed as ready but without mutants: {' '.join(missing)}")
+    tests = {row["name"]: row for row in read_rows(args.tests)}
+
+    # every test must pass on the unchanged RTL, or its kills mean nothing
+    names = sorted({m["test"] for m in mutants if m["test"] in tests})
+    baseline = run_rows([test_row(tests, n) for n in names], root=ROOT, jobs=args.jobs, report=lambda line: None)
+    broken = {n for n, r in baseline.items() if r[0] != "pass"}
+    for name in sorted(broken):
+        print(f"test {name} fails on the unchanged RTL: {baseline[name][1]}")
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        verdicts = list(pool.map(lambda m: "test fails unchanged" if m["test"] in broken else run_mutant(m, tests),
+                                 mutants))
+
+    print(f"{'id':6}{'unit':14}{'class':10}{'place':34}{'test':24}result")
+    for mutant, verdict in zip(mutants, verdicts):
+        place = f"{mutant['file']}:{mutant['line']}"
+        print(f"{mutant['id']:6}{mutant['unit']:14}{mutant['class']:10}{place:34}{mutant['test']:24}{verdict}")
+    killed = verdicts.count("killed")
+    survived = verdicts.count("survived")
+    print(f"undecided: {len(verdicts) - killed - survived}")
+    print(f"{killed} killed, {survived} survived")
+    return 0 if killed == len(verdicts) and not missing else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
