@@ -310,14 +310,19 @@ reset (and erased by it) or after it.
 Bus reset handling
 ~~~~~~~~~~~~~~~~~~
 
-A reset of the bus domain is caught on the APB side even when it is shorter
-than one cycle of ``pclk_i``. From that moment until the crossing is idle
-again, every new transfer ends at once with ``PSLVERR``. The flag that records
-the reset is cleared in the first cycle of ``pclk_i`` after ``rst_ni`` has
-risen in which no transfer is waiting and the crossing is idle, and it takes
-two more cycles to reach the transfer logic. After the power-up reset the
-first transfer that can start therefore ends with ``PSLVERR``, and the next is
-served (measured with both resets released together).
+The APB side keeps a flag that is set, asynchronously to ``pclk_i``, as soon
+as the bus domain enters reset, so a bus reset shorter than one cycle of
+``pclk_i`` is caught as well. From that moment until the crossing is idle
+again, every new transfer ends at once with ``PSLVERR``. The flag is cleared in
+the first cycle of ``pclk_i`` after the bus domain has left reset (two or three
+cycles of ``clk_i`` after ``rst_ni`` rises) in which no transfer is waiting and
+the crossing is idle, and it takes two more cycles to reach the transfer
+logic. A transfer that starts within three cycles of ``clk_i`` and four cycles
+of ``pclk_i`` after ``rst_ni`` rises can therefore end with ``PSLVERR``, and
+the first transfer that starts later is served. A pulse on ``rst_ni`` that
+covers no rising edge of ``clk_i`` can be missed by the bus domain. It then
+resets nothing and sets no flag, so transfers go on as if it had not
+happened.
 
 A transfer that is waiting when a bus reset begins ends with ``PSLVERR``
 without waiting for the reset to end, provided its request had been up for

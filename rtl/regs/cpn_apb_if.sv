@@ -332,11 +332,25 @@ module cpn_apb_if
   assign req_valid_o = (bus_state_q == BusIssue);
 
   // apb checks
+`ifndef SYNTHESIS
+  // A reset pulse between two pclk edges clears the request without any
+  // sampled reset, so the checks of request edges skip the edge after one.
+  logic preset_recent_q;
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      preset_recent_q <= 1'b1;
+    end else begin
+      preset_recent_q <= 1'b0;
+    end
+  end
+`endif
+
   `CPN_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i, pclk_i, presetn_i)
   `CPN_ASSERT(ApbReadyOneCycle, pready_o |=> !pready_o, pclk_i, presetn_i)
   `CPN_ASSERT(ApbReqRiseWhenFree, $rose(cross_req_q) |-> $past(!ack_sync && !busy_sync), pclk_i,
               presetn_i)
-  `CPN_ASSERT(ApbReqFallOnAnswer, $fell(cross_req_q) |-> $past
+  `CPN_ASSERT(ApbReqFallOnAnswer, $fell(cross_req_q) && !preset_recent_q |-> $past
                                   (ack_sync || (bus_reset_sync && req_clean_q)), pclk_i, presetn_i)
   `CPN_ASSERT(ApbHoldStable, cross_req_q && $past(cross_req_q) |-> $stable(hold_req_q), pclk_i,
               presetn_i)
