@@ -1,0 +1,209 @@
+APB and reset testbench
+=======================
+
+The testbench ``tb_apb`` checks register access through the APB port and the
+reset of each clock domain alone, at the ports of ``cpn_top`` with
+``NumCores`` = 2. Its expected values come from its own register model, which
+is written from the Registers section and knows nothing of the design's
+internals. It is kept apart from the top-level testbench and is built from the
+file list ``dv/apb/apb.f``, read from the repository root.
+
+Environment
+-----------
+
+.. list-table:: Models around the block
+   :header-rows: 1
+
+   * - Port group
+     - Model
+   * - ``clk_i``
+     - 400 MHz
+   * - ``pclk_i``
+     - period set by ``+pclk_ps`` (default 20000, that is 50 MHz), with a
+       random phase to ``clk_i``
+   * - APB
+     - master built from tasks. It drops ``psel_i`` at once when ``presetn_i``
+       falls, as a master reset with the port would.
+   * - Stream ingress
+     - idle, or a source that sends SYNC words and short packets at the width
+       held in ``WIDTH``
+   * - Stream egress
+     - always ready
+   * - Tile handshakes
+     - every acknowledge follows its request three ``clk_i`` cycles later
+   * - TAP
+     - tied off
+
+Every access has a cycle watchdog. It fails the test when ``pready_o`` has not
+risen after 64 ``pclk_i`` cycles plus the cycles spent with ``rst_ni`` low. A
+time watchdog (``+timeout_ns``) ends a test that stops making progress. A test
+that made no check fails. Each test prints ``TEST <name> PASS`` or
+``TEST <name> FAIL <first failure>`` and calls ``$error`` on a failure.
+
+The testbench also carries concurrent assertions:
+
+* ``pready_o`` is never high in two consecutive ``pclk_i`` cycles;
+* ``pready_o`` is low while ``presetn_i`` is low;
+* ``prdata_o`` is zero on a write and on an error;
+* ``in_ready_o`` is low from the fifth ``clk_i`` edge after ``rst_ni`` falls
+  until the second edge after it rises (one edge of margin on entry).
+
+The design's own assertions are held off until the power-up reset has passed
+its synchronizers, because they fail on the unknown state of the first cycles.
+
+Judging an access met by a reset
+--------------------------------
+
+Before each case every writable register is given a value other than its reset
+value, and the access uses a value that differs from both. After the reset the
+testbench waits 12 cycles of each clock, reads the target register and then
+every register, and applies these rules.
+
+.. list-table:: Accepted outcomes
+   :header-rows: 1
+
+   * - Reset
+     - Access answered
+     - Register afterwards
+   * - ``rst_ni``
+     - write with ``PSLVERR``
+     - reset value
+   * - ``rst_ni``
+     - write without error
+     - reset value or the written value
+   * - ``rst_ni``
+     - read without error
+     - data is the old value or the reset value
+   * - ``rst_ni``
+     - any
+     - every other register holds its reset value
+   * - ``presetn_i``
+     - write cut by the reset
+     - old value or the written value, and a following access sees the same
+   * - ``tile_ctl_rst_ni``
+     - any
+     - no error, no register changes
+
+Whether the bus domain saw a pulse shorter than a ``clk_i`` period is read
+from ``WIDTH``. It then must be either all reset or all unchanged, and a write
+answered with ``PSLVERR`` must not have been performed.
+
+Tests
+-----
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``registers``
+     - every mapped register read and written, read-only registers written,
+       ``WIDTH`` written with 3, every unmapped kind of address, stream events
+       from a bad header, stale DATA packets, a rejected, an accepted and a
+       repeated CONFIG packet, a DATA header that applies it, a frame length
+       mismatch and a bad frame CRC, then a bus reset
+     - reset values and ``ID`` fields, masks of reserved bits, ``PSLVERR`` and
+       no effect for ``WIDTH`` = 3 and unmapped addresses, write-one-to-clear of
+       ``ERR``, ``COUNTER_CLEAR``, counters, ``EPOCH``, ``irq_o``, and reset
+       values after the bus reset
+   * - ``bus_reset_access``
+     - a write and a read to ``IRQ_EN`` or ``CORE_SETTLE`` with ``rst_ni`` low
+       for 3 ns, 10 ns, two and three ``pclk_i`` periods and 40 periods (at
+       least 400 ns), starting at 20 phases from one ``pclk_i`` period before
+       the access to two periods after its end
+     - completion within the watchdog, the outcomes above, and that an access
+       waiting at least six cycles ends before a long reset does
+   * - ``bus_reset_glitch``
+     - as ``bus_reset_access`` with ``rst_ni`` low for 0.4, 1.0 and 1.8 ns
+     - the same outcomes
+   * - ``apb_reset_access``
+     - ``presetn_i`` low for 10.3 ns, four periods and 40 periods at 20
+       phases, then an access in the first ``pclk_i`` cycle after it rises
+     - the cut access as above, and the next access is served without error,
+       in order after the cut one
+   * - ``first_cycle``
+     - an access in the first ``pclk_i`` cycle after power-up (all resets
+       released together), after ``rst_ni``, ``presetn_i`` and
+       ``tile_ctl_rst_ni`` alone, and a SYNC word offered in the first
+       ``clk_i`` cycle after ``rst_ni``
+     - after power-up ``PSLVERR`` and then the next access served, after
+       ``rst_ni`` ``PSLVERR`` with no wait state and nothing performed, after
+       the other two resets an access served. The SYNC word is taken from the
+       third edge on, and a following stale DATA header is counted.
+   * - ``long_bus_reset``
+     - ``rst_ni`` low for 150 ``pclk_i`` periods (at least 1.5 us) across a
+       write, with accesses to random registers during the reset and a SYNC
+       word offered throughout
+     - every access in the reset ends with ``PSLVERR`` in its first access
+       cycle, none is performed, no stream word is taken during the reset and
+       one is taken after it
+
+Running
+-------
+
+The tests are selected with ``+test=NAME`` and ``pclk_i`` with ``+pclk_ps``.
+They were run at 20000 ps (50 MHz), 2000 ps (500 MHz) and the odd periods
+7300 ps and 2900 ps. Each test takes a few seconds in the simulator. With
+Verilator the testbench is built once::
+
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     -f dv/apb/apb.f --top-module tb_apb -Mdir build/apbtb/vl -o sim
+   build/apbtb/vl/sim +verilator+seed+1 +test=bus_reset_access +pclk_ps=2000
+
+Verilator stops at the first failed assertion of the design, before the
+``TEST`` line. ``+verilator+error+limit+N`` lets the test run on for
+diagnosis, but the run then exits with zero, so it is not used for results.
+In ``long_bus_reset``, ``+offset_ns`` fixes where ``rst_ni`` falls relative to
+the access so that one case can be repeated.
+
+Coverage
+--------
+
+Bits ``DISAGREE`` and ``CORE`` of ``ERR`` and the per-core status bits cannot be
+raised from the ports without fault injection or a tile that refuses its
+permit, so their write-one-to-clear is not checked here. The TAP port is not
+built and is not tested. A pulse that both sides might see at different
+times, such as ``rst_ni`` falling within picoseconds of a clock edge, is only
+reached by the random phases.
+
+Results
+-------
+
+Every test was run with seed 1 at the four ``pclk_i`` periods above, in the
+simulator and in Verilator, and ``long_bus_reset`` also with seeds 2 to 7 in
+the simulator at 20000 and 2000 ps.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Test
+     - Simulator
+     - Verilator
+   * - ``registers``
+     - pass
+     - pass
+   * - ``bus_reset_access``
+     - pass
+     - pass
+   * - ``bus_reset_glitch``
+     - fails at 2000 and 2900 ps
+     - fails at 2000 and 2900 ps
+   * - ``apb_reset_access``
+     - own checks pass. A design assertion on the APB request fails at
+       20000 ps.
+     - stopped by the same assertion at 20000 ps, passes otherwise
+   * - ``first_cycle``
+     - fails at every period
+     - fails at every period
+   * - ``long_bus_reset``
+     - pass
+     - fails at every period with an access that never completes
+
+In ``bus_reset_glitch`` a pulse of ``rst_ni`` shorter than a ``clk_i`` period,
+which the bus domain did not see, ended a write with ``PSLVERR`` although the
+write was performed. In ``first_cycle`` the first two accesses after power-up
+end with ``PSLVERR`` when they are made back to back, where the Registers
+section says the second is served. The hang in ``long_bus_reset`` is seen only
+in Verilator, for a write whose request was less than about three ``pclk_i``
+cycles old when the reset began, and has not been traced further.

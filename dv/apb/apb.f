@@ -1,0 +1,6 @@
+-f rtl/cpn.f
++incdir+dv/apb
+--timescale 1ns/1ps
+
+dv/apb/apb_tb_pkg.sv
+dv/apb/tb_apb.sv
