@@ -29,7 +29,7 @@ synchronizer, and every flop has an asynchronous reset pin.
    * - TAP
      - ``tck_i``
      - ``trst_ni``
-     - TAP controller (not built yet)
+     - TAP controller and its data registers, TAP half of its crossing
 
 Shift and capture are enables derived from ``clk_i``. The block has no clock
 gate.
@@ -84,4 +84,6 @@ Reset of one domain alone
        it, and the front end raises no new request until the acknowledge is
        low. A write already performed in the bus domain stays performed.
    * - ``trst_ni`` alone
-     - The TAP is not built yet.
+     - The TAP enters Test-Logic-Reset with IDCODE selected. An access in
+       flight may or may not be performed and its result is lost (see the test
+       access port section).

@@ -14,9 +14,13 @@ Coreopsis-PSN is a packetized scan network that carries compressed scan data bet
    tile_control
    bus_port
    registers
+   tap
    clocks_resets
    interface
+   budgets
    verification
+   node_tb
+   apb_tb
    pattern_tool
    design_review
    known_issues

@@ -126,7 +126,7 @@ Ports
    * - ``tms_i``, ``tdi_i``, ``tdo_o``
      - in, in, out
      - 1
-     - TAP (not built yet, ``tdo_o`` is driven low)
+     - TAP (see the test access port section)
    * - ``irq_o``
      - out
      - 1
@@ -193,8 +193,7 @@ Meeting points
      - Outcome
    * - register file
      - APB and TAP access in the same cycle
-     - APB first, then TAP. Otherwise in order of arrival. The TAP is not
-       built yet.
+     - APB first, then TAP. Otherwise in order of arrival.
    * - ``WIDTH`` register and the ingress
      - a write while a packet or partial word is in the ingress
      - the new width applies at the first word boundary between packets

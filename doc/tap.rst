@@ -273,16 +273,19 @@ the release. ``trst_ni`` must be asserted at power-up together with
 Bus reset during a TAP access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A bus reset is recorded on the TAP side by a flag that ``rst_ni`` sets
-asynchronously, so a reset of any length is caught even while TCK is stopped.
-The flag reaches the TAP logic through a synchronizer on TCK and acts from
-the third rising edge after ``rst_ni`` falls (the fourth if the fall comes
-close to the first edge). It is cleared at the first rising edge after
-``rst_ni`` has risen at which the crossing is idle (or the next one, if the
-rise comes close to that edge). A launch at the clearing edge or at either
-of the next two edges is still dropped, and a launch after them is served. ``rst_ni`` must be held low for at least
-two cycles of ``clk_i``, because a shorter pulse can be missed by the bus
-domain while the TAP side records it.
+A bus reset is recorded on the TAP side by a flag that the bus domain's own
+reset sets asynchronously, so a reset of any length is caught even while TCK
+is stopped. The bus domain takes its reset two or three cycles of ``clk_i``
+after ``rst_ni`` falls and leaves it two cycles after ``rst_ni`` rises. The
+flag reaches the TAP logic through a synchronizer on TCK and acts from the
+third rising edge after the bus domain enters reset (the fourth if that comes
+close to the first edge). It is cleared at the first rising edge after the bus
+domain has left reset at which the crossing is idle (or the next one, if the
+release comes close to that edge). A launch at the clearing edge or at either
+of the next two edges is still dropped, and a launch after them is served. A
+pulse on ``rst_ni`` that covers no rising edge of ``clk_i`` can be missed by
+the bus domain. It then resets nothing, sets no flag, and the access goes on as
+if the pulse had not happened.
 
 While the flag is seen, an access is handled as follows:
 
