@@ -47,6 +47,15 @@ package cpn_pkg;
   localparam int unsigned DefaultResetTimeout = 1024;
   localparam int unsigned DefaultOccTimeout = 256;
 
+  // lbist and diagnosis
+  localparam int unsigned MisrW = 64;
+  localparam logic [MisrW-1:0] MisrFeedback = 64'h0000_0000_0000_001B;
+  localparam int unsigned LbistCountW = 16;
+  localparam int unsigned DiagEntries = 4;
+  localparam int unsigned DiagCountW = 16;
+  localparam int unsigned PatternCountW = 16;
+  localparam int unsigned ShiftIndexW = 5;
+
   // stream codes
   localparam logic [WordW-1:0] SyncWord = 32'hF4C3_5A96;
   localparam logic [CheckW-1:0] HeaderCheckPoly = 8'h07;
@@ -146,6 +155,20 @@ package cpn_pkg;
     logic                   mask_reload;
     logic [ShiftWordW-1:0]  data;
   } core_word_t;
+
+  typedef enum logic [1:0] {
+    OwnerIdle   = 2'd0,
+    OwnerStream = 2'd1,
+    OwnerLbist  = 2'd2
+  } owner_e;
+
+  // one failing shift cycle
+  typedef struct packed {
+    logic [PatternCountW-1:0] pattern;
+    logic [ShiftIndexW-1:0]   shift;
+    logic [CompactW-1:0]      compacted;
+    logic [CompactW-1:0]      mismatch;
+  } diag_entry_t;
 
   // one layout set as a node keeps it
   typedef struct packed {
