@@ -1,0 +1,901 @@
+package cpn_model_pkg;
+
+  import cpn_ring_table_pkg::*;
+
+  localparam int unsigned MaxCores = 24;
+  localparam int unsigned NumChains = 256;
+  localparam int unsigned ChainLength = 32;
+  localparam int unsigned StateW = NumChains * ChainLength;
+  localparam int unsigned NumOutputs = 8;
+  localparam int unsigned MaxFrameWords = 512;
+
+  localparam bit [31:0] SyncCode = 32'hF4C3_5A96;
+  localparam bit [31:0] Crc32Poly = 32'h04C1_1DB7;
+  localparam bit [7:0] Crc8Poly = 8'h07;
+  localparam bit [2:0] TypeConfig = 3'd1;
+  localparam bit [2:0] TypeData = 3'd2;
+
+  // ERR register bits
+  localparam int unsigned ErrHeader = 0;
+  localparam int unsigned ErrCrc = 1;
+  localparam int unsigned ErrCfgReject = 2;
+  localparam int unsigned ErrCfgEpoch = 3;
+  localparam int unsigned ErrStale = 4;
+  localparam int unsigned ErrLayout = 5;
+  localparam int unsigned ErrDisagree = 6;
+  localparam int unsigned ErrCore = 7;
+
+  typedef bit [StateW-1:0] state_t;
+
+  typedef enum bit [1:0] {
+    ModeOff = 2'd0,
+    ModeStream = 2'd1,
+    ModeCompare = 2'd2
+  } mode_e;
+
+  typedef struct {
+    mode_e       mode;
+    bit          reload;
+    int unsigned offset;
+    int unsigned width;
+  } field_t;
+
+  typedef struct {
+    bit          valid;
+    bit [3:0]    epoch;
+    int unsigned frame_words;
+    field_t      field[MaxCores];
+  } layout_t;
+
+  typedef enum int {
+    TileInit,
+    TileCapture,
+    TileReset,
+    TileResync
+  } tile_event_e;
+
+  typedef struct {
+    tile_event_e kind;
+    longint      shifts;
+    state_t      prior;
+    state_t      after;
+    realtime     at;
+  } tile_record_t;
+
+  typedef enum int {
+    WordMask,
+    WordInit,
+    WordShift,
+    WordEnd
+  } word_kind_e;
+
+  typedef struct {
+    word_kind_e  kind;
+    int unsigned index;
+    bit [23:0]   bits;
+    int unsigned size;
+    mode_e       mode;
+    longint      stream_bit;
+  } core_word_t;
+
+  typedef enum int {
+    VerdictApply,
+    VerdictActive,
+    VerdictStale
+  } verdict_e;
+
+  typedef enum int {
+    EntryLiteral,
+    EntryPayload,
+    EntryFrameCrc
+  } entry_kind_e;
+
+  typedef enum int {
+    InHeader,
+    InConfigGlobal,
+    InConfigRecord,
+    InConfigCrc,
+    InPayload,
+    InFrameCrc
+  } ingress_state_e;
+
+  typedef struct {
+    int unsigned core;
+    int unsigned word_bit;
+    int unsigned count;
+    longint      stream_bit;
+  } segment_t;
+
+  // error log shared by the model, the scoreboards and the tile models
+  int unsigned error_count = 0;
+  string first_error = "";
+
+  // messages only, so a run goes on to its verdict line in every simulator
+  function automatic void check_fail(string message);
+    if (error_count == 0) first_error = message;
+    error_count++;
+    if (error_count <= 20) $display("ERROR: %0t: %s", $realtime, message);
+  endfunction
+
+  function automatic bit [7:0] header_check(bit [31:0] header);
+    bit [7:0] crc;
+    bit feedback;
+    crc = '0;
+    for (int i = 31; i >= 8; i--) begin
+      feedback = crc[7] ^ header[i];
+      crc = crc << 1;
+      if (feedback) crc ^= Crc8Poly;
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [31:0] crc32_step(bit [31:0] crc, bit [31:0] word);
+    bit feedback;
+    for (int i = 31; i >= 0; i--) begin
+      feedback = crc[31] ^ word[i];
+      crc = crc << 1;
+      if (feedback) crc ^= Crc32Poly;
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [31:0] crc32_words(bit [31:0] words[$]);
+    bit [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (words[i]) crc = crc32_step(crc, words[i]);
+    return ~crc;
+  endfunction
+
+  function automatic bit [47:0] ring_step(bit [47:0] ring, bit [7:0] channels);
+    bit [47:0] next;
+    next[0] = ring[47];
+    for (int i = 1; i < RingW; i++) next[i] = ring[i-1] ^ (ring[47] & FeedbackMask[i]);
+    for (int k = 0; k < NumInject; k++) begin
+      if (channels[k]) next[InjectPos[k]] = ~next[InjectPos[k]];
+    end
+    return next;
+  endfunction
+
+  function automatic bit phase_bit(bit [47:0] ring, int unsigned chain);
+    return ring[PhaseTap[chain][0]] ^ ring[PhaseTap[chain][1]] ^ ring[PhaseTap[chain][2]];
+  endfunction
+
+  function automatic int unsigned word_bits(mode_e mode);
+    return (mode == ModeCompare) ? 24 : 8;
+  endfunction
+
+  function automatic int unsigned mask_words(mode_e mode, bit reload);
+    if (!reload) return 0;
+    return (mode == ModeCompare) ? 11 : 32;
+  endfunction
+
+  function automatic int unsigned pattern_words(mode_e mode, bit reload);
+    return mask_words(mode, reload) + 6 + ChainLength;
+  endfunction
+
+  function automatic string state_diff(state_t expected, state_t seen);
+    int unsigned count;
+    int first;
+    count = 0;
+    first = -1;
+    for (int i = 0; i < StateW; i++) begin
+      if (expected[i] != seen[i]) begin
+        if (first < 0) first = i;
+        count++;
+      end
+    end
+    if (first < 0) return "none";
+    return $sformatf("%0d bits differ, first at chain %0d position %0d", count, first / 32,
+                     first % 32);
+  endfunction
+
+  class core_model;
+    int unsigned id;
+
+    // tile side
+    state_t chains;
+    bit [47:0] ring;
+    bit [NumChains-1:0] staging_mask;
+    bit [NumChains-1:0] active_mask;
+    tile_record_t records[$];
+    longint shifts_done;
+    bit expect_capture;
+    bit lenient_capture;
+    bit resync_pending;
+    realtime reset_at;
+
+    // knobs set by the test from the environment it builds
+    bit capture_dead;
+
+    // parse side
+    core_word_t words[$];
+    longint in_bits;
+    mode_e mode;
+    bit reload;
+    int unsigned pattern_word;
+    bit [23:0] partial;
+    int unsigned partial_bits;
+
+    // results
+    bit out_bits[$];
+    bit in_error;
+    bit fail;
+    bit refused;
+    bit occ_timeout;
+    int unsigned shift_words;
+    int unsigned captures_checked;
+    int unsigned mismatch_words;
+    int unsigned tests_started;
+
+    function new(int unsigned id);
+      this.id = id;
+      chains = '0;
+      ring = '0;
+      staging_mask = '1;
+      active_mask = '1;
+      shifts_done = 0;
+      expect_capture = 1'b0;
+      lenient_capture = 1'b0;
+      resync_pending = 1'b0;
+      reset_at = 0;
+      capture_dead = 1'b0;
+      in_bits = 0;
+      mode = ModeOff;
+      reload = 1'b0;
+      pattern_word = 0;
+      partial = '0;
+      partial_bits = 0;
+      in_error = 1'b0;
+      fail = 1'b0;
+      refused = 1'b0;
+      occ_timeout = 1'b0;
+      shift_words = 0;
+      captures_checked = 0;
+      mismatch_words = 0;
+      tests_started = 0;
+    endfunction
+
+    // parse side
+
+    function void start_test(mode_e new_mode, bit new_reload);
+      mode = new_mode;
+      reload = new_reload;
+      pattern_word = 0;
+      partial_bits = 0;
+      in_error = 1'b0;
+      tests_started++;
+    endfunction
+
+    function void end_test();
+      core_word_t word;
+      if (partial_bits != 0) begin
+        check_fail($sformatf("model: core %0d ended with a partial shift word", id));
+      end
+      word.kind = WordEnd;
+      word.index = 0;
+      word.bits = '0;
+      word.size = 0;
+      word.mode = mode;
+      word.stream_bit = in_bits;
+      words.push_back(word);
+      mode = ModeOff;
+      partial_bits = 0;
+    endfunction
+
+    function void push_bit(bit value);
+      core_word_t word;
+      int unsigned size;
+      int unsigned masks;
+      size = word_bits(mode);
+      partial[partial_bits] = value;
+      partial_bits++;
+      in_bits++;
+      if (partial_bits < size) return;
+      masks = mask_words(mode, reload);
+      word.bits = partial;
+      word.size = size;
+      word.mode = mode;
+      word.stream_bit = in_bits - size;
+      if (pattern_word < masks) begin
+        word.kind = WordMask;
+        word.index = pattern_word;
+      end else if (pattern_word < masks + 6) begin
+        word.kind = WordInit;
+        word.index = pattern_word - masks;
+      end else begin
+        word.kind = WordShift;
+        word.index = pattern_word - masks - 6;
+      end
+      words.push_back(word);
+      pattern_word = (pattern_word + 1) % pattern_words(mode, reload);
+      partial = '0;
+      partial_bits = 0;
+    endfunction
+
+    // execution side
+
+    function void consume_records();
+      tile_record_t record;
+      while (resync_pending && records.size() > 0) begin
+        record = records.pop_front();
+        chains = record.after;
+        if (record.kind == TileResync && record.at >= reset_at) begin
+          shifts_done = record.shifts;
+          resync_pending = 1'b0;
+        end
+      end
+      while (records.size() > 0 && records[0].shifts <= shifts_done) begin
+        record = records.pop_front();
+        case (record.kind)
+          TileCapture: begin
+            if (lenient_capture) begin
+              lenient_capture = 1'b0;
+            end else if (!expect_capture) begin
+              check_fail($sformatf("core %0d: capture after %0d shifts at %0t that no pattern asked for",
+                                   id, record.shifts, record.at));
+            end else if (record.prior != chains) begin
+              check_fail($sformatf("core %0d: chain contents at capture after %0d shifts: %s",
+                                   id, record.shifts, state_diff(chains, record.prior)));
+            end
+            if (expect_capture) captures_checked++;
+            expect_capture = 1'b0;
+            chains = record.after;
+          end
+          default: chains = record.after;
+        endcase
+      end
+    endfunction
+
+    function void execute_word();
+      core_word_t word;
+      bit [NumOutputs-1:0] compacted;
+      bit [NumOutputs-1:0] mismatch;
+      bit [23:0] out;
+      bit [NumChains-1:0] scan_in;
+      int unsigned chain;
+      word = words.pop_front();
+      out = '0;
+      if (word.stream_bit != out_bits.size() && word.kind != WordEnd) begin
+        check_fail($sformatf("model: core %0d word at bit %0d, %0d out bits so far", id,
+                             word.stream_bit, out_bits.size()));
+      end
+      case (word.kind)
+        WordMask: begin
+          for (int b = 0; b < word.size; b++) begin
+            chain = word.size * word.index + b;
+            if (chain < NumChains) staging_mask[chain] = word.bits[b];
+          end
+        end
+        WordInit: begin
+          if (word.index == 0) ring = '0;
+          ring = ring_step(ring, word.bits[7:0]);
+        end
+        WordShift: begin
+          if (word.index == 0) active_mask = staging_mask;
+          ring = ring_step(ring, word.bits[7:0]);
+          if (!in_error) begin
+            consume_records();
+            if (expect_capture) begin
+              check_fail($sformatf("core %0d: no capture prior shift %0d", id, shifts_done));
+              expect_capture = 1'b0;
+            end
+            lenient_capture = 1'b0;
+            for (int i = 0; i < NumChains; i++) scan_in[i] = phase_bit(ring, i);
+            compacted = '0;
+            for (int i = 0; i < NumChains; i++) begin
+              if (active_mask[i]) compacted[i/32] ^= chains[i*ChainLength+ChainLength-1];
+            end
+            for (int i = 0; i < NumChains; i++) begin
+              chains[i*ChainLength+:ChainLength] = {chains[i*ChainLength+:ChainLength-1],
+                                                    scan_in[i]};
+            end
+            shifts_done++;
+            shift_words++;
+            out[7:0] = compacted;
+            if (word.mode == ModeCompare) begin
+              mismatch = (compacted ^ word.bits[15:8]) & ~word.bits[23:16];
+              out[15:8] = mismatch;
+              if (mismatch != 0) begin
+                fail = 1'b1;
+                mismatch_words++;
+              end
+            end
+            if (word.index == ChainLength - 1) begin
+              if (capture_dead) begin
+                in_error = 1'b1;
+                occ_timeout = 1'b1;
+                lenient_capture = 1'b1;
+              end else begin
+                expect_capture = 1'b1;
+              end
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+      if (word.kind != WordEnd) begin
+        for (int b = 0; b < word.size; b++) out_bits.push_back(out[b]);
+      end
+    endfunction
+
+    function bit out_bit(longint index);
+      while (out_bits.size() <= index) begin
+        if (words.size() == 0) begin
+          check_fail($sformatf("model: core %0d has no word for out bit %0d", id, index));
+          return 1'b0;
+        end
+        execute_word();
+      end
+      return out_bits[index];
+    endfunction
+
+    function void finish();
+      while (words.size() > 0) execute_word();
+      consume_records();
+      if (expect_capture && !lenient_capture) begin
+        check_fail($sformatf("core %0d: final capture after %0d shifts missing", id,
+                             shifts_done));
+      end
+      if (records.size() > 0) begin
+        check_fail($sformatf("core %0d: %0d tile events past the last shift (first %s at %0d)",
+                             id, records.size(), records[0].kind.name(), records[0].shifts));
+      end
+    endfunction
+
+    // a bus reset drops every queued word, and the tile state is taken from the tile
+    function void bus_reset();
+      words.delete();
+      while (out_bits.size() < in_bits) out_bits.push_back(1'b0);
+      mode = ModeOff;
+      partial_bits = 0;
+      pattern_word = 0;
+      in_error = 1'b0;
+      staging_mask = '1;
+      active_mask = '1;
+      lenient_capture = 1'b1;
+      resync_pending = 1'b1;
+      reset_at = $realtime;
+      expect_capture = 1'b0;
+      fail = 1'b0;
+      refused = 1'b0;
+      occ_timeout = 1'b0;
+    endfunction
+  endclass
+
+  class egress_entry;
+    entry_kind_e kind;
+    bit [31:0] word;
+    int unsigned width;
+    bit sof;
+    bit crc_bad;
+    string what;
+    segment_t segments[$];
+
+    function new(entry_kind_e kind, bit [31:0] word, int unsigned width, string what);
+      this.kind = kind;
+      this.word = word;
+      this.width = width;
+      this.what = what;
+      this.sof = 1'b0;
+      this.crc_bad = 1'b0;
+    endfunction
+  endclass
+
+  class ref_model;
+    int unsigned num_cores;
+    core_model core[MaxCores];
+
+    // ingress
+    bit synced;
+    bit [31:0] window;
+    bit [31:0] assembly;
+    int unsigned assembled_bits;
+    ingress_state_e state;
+    bit [31:0] running_crc;
+    bit [3:0] packet_epoch;
+    int unsigned records_left;
+    int unsigned record_index;
+    bit content_ok;
+    int last_node;
+    int unsigned last_end;
+    layout_t staged;
+    int unsigned frame_words;
+    int unsigned frames_left;
+    int unsigned word_in_frame;
+    verdict_e verdict;
+    int unsigned packet_count;
+    int unsigned frame_count;
+
+    // layout sets
+    layout_t active;
+    layout_t pending;
+    bit core_on[MaxCores];
+
+    // registers
+    bit [7:0] err;
+    int unsigned stale_count;
+    int unsigned crc_count;
+
+    // knobs
+    bit refuse_join[MaxCores];
+
+    // egress
+    egress_entry entries[$];
+    bit [31:0] egress_crc;
+    int unsigned words_expected;
+    int unsigned applies;
+    int unsigned joins;
+    int unsigned leaves;
+
+    function new(int unsigned num_cores);
+      this.num_cores = num_cores;
+      for (int c = 0; c < MaxCores; c++) begin
+        core[c] = new(c);
+        refuse_join[c] = 1'b0;
+        core_on[c] = 1'b0;
+      end
+      words_expected = 0;
+      applies = 0;
+      joins = 0;
+      leaves = 0;
+      packet_count = 0;
+      frame_count = 0;
+      reset_state();
+    endfunction
+
+    function void clear_layout(ref layout_t layout);
+      layout.valid = 1'b0;
+      layout.epoch = '0;
+      layout.frame_words = 0;
+      for (int c = 0; c < MaxCores; c++) begin
+        layout.field[c].mode = ModeOff;
+        layout.field[c].reload = 1'b0;
+        layout.field[c].offset = 0;
+        layout.field[c].width = 0;
+      end
+    endfunction
+
+    function void reset_state();
+      synced = 1'b0;
+      window = '0;
+      assembly = '0;
+      assembled_bits = 0;
+      state = InHeader;
+      clear_layout(active);
+      clear_layout(pending);
+      clear_layout(staged);
+      err = '0;
+      stale_count = 0;
+      crc_count = 0;
+      entries.delete();
+      egress_crc = 32'hFFFF_FFFF;
+      for (int c = 0; c < MaxCores; c++) core_on[c] = 1'b0;
+    endfunction
+
+    function void bus_reset();
+      for (int c = 0; c < num_cores; c++) begin
+        if (core_on[c]) leaves++;
+        core[c].bus_reset();
+      end
+      reset_state();
+    endfunction
+
+    // lane transfers accepted at the ingress, in order
+    function void ingress_transfer(bit [31:0] lanes, int unsigned width);
+      bit [31:0] data;
+      data = (width == 32) ? lanes : (lanes & ((32'd1 << width) - 1));
+      if (width == 32) window = data;
+      else window = (window >> width) | (data << (32 - width));
+      if (!synced) begin
+        if (window == SyncCode) begin
+          synced = 1'b1;
+          assembled_bits = 0;
+          assembly = '0;
+          ingress_word(SyncCode, width);
+        end
+        return;
+      end
+      assembly = (width == 32) ? data : (assembly | (data << assembled_bits));
+      assembled_bits += width;
+      if (assembled_bits == 32) begin
+        assembled_bits = 0;
+        ingress_word(assembly, width);
+        assembly = '0;
+      end
+    endfunction
+
+    function void push_entry(egress_entry entry);
+      entries.push_back(entry);
+      words_expected++;
+    endfunction
+
+    function void literal(bit [31:0] word, int unsigned width, string what);
+      egress_entry entry;
+      entry = new(EntryLiteral, word, width, what);
+      push_entry(entry);
+    endfunction
+
+    function bit field_rules(int unsigned node, mode_e mode, int unsigned offset,
+                             int unsigned width);
+      if (node >= num_cores) return 1'b0;
+      if (last_node >= 0 && int'(node) <= last_node) return 1'b0;
+      if (mode == ModeStream) begin
+        if (width < 8 || width > 64 || width % 8 != 0) return 1'b0;
+      end else if (mode == ModeCompare) begin
+        if (width < 24 || width > 240 || width % 24 != 0) return 1'b0;
+      end else begin
+        return 1'b0;
+      end
+      if (last_node >= 0 && offset < last_end) return 1'b0;
+      if (offset + width > 32 * staged.frame_words) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void ingress_word(bit [31:0] word, int unsigned width);
+      case (state)
+        InHeader: header_word(word, width);
+        InConfigGlobal: begin
+          running_crc = crc32_step(running_crc, word);
+          staged.frame_words = word[8:0] + 1;
+          literal(word, width, "config global");
+          state = (records_left == 0) ? InConfigCrc : InConfigRecord;
+        end
+        InConfigRecord: begin
+          int unsigned node;
+          mode_e mode;
+          running_crc = crc32_step(running_crc, word);
+          node = word[31:27];
+          mode = mode_e'(word[26:25]);
+          if (!field_rules(node, mode, word[21:8], word[7:0])) begin
+            content_ok = 1'b0;
+          end else begin
+            staged.field[node].mode = mode;
+            staged.field[node].reload = word[24];
+            staged.field[node].offset = word[21:8];
+            staged.field[node].width = word[7:0];
+          end
+          last_node = node;
+          last_end = word[21:8] + word[7:0];
+          literal(word, width, $sformatf("config record %0d", record_index));
+          record_index++;
+          records_left--;
+          if (records_left == 0) state = InConfigCrc;
+        end
+        InConfigCrc: begin
+          literal(word, width, "config crc");
+          config_end(word == ~running_crc && content_ok);
+          state = InHeader;
+        end
+        InPayload: payload_word(word, width);
+        InFrameCrc: frame_crc_word(word, width);
+        default: state = InHeader;
+      endcase
+    endfunction
+
+    function void header_word(bit [31:0] word, int unsigned width);
+      bit [2:0] kind;
+      if (word == SyncCode) begin
+        literal(word, width, "sync");
+        return;
+      end
+      kind = word[31:29];
+      if (word[7:0] != header_check(word) || (kind != TypeConfig && kind != TypeData)) begin
+        err[ErrHeader] = 1'b1;
+        synced = 1'b0;
+        return;
+      end
+      packet_count++;
+      if (kind == TypeConfig) begin
+        running_crc = crc32_step(32'hFFFF_FFFF, word);
+        packet_epoch = word[28:25];
+        records_left = word[24:20];
+        record_index = 0;
+        content_ok = !word[28] && (word[24:20] <= num_cores);
+        last_node = -1;
+        last_end = 0;
+        clear_layout(staged);
+        staged.epoch = word[28:25];
+        literal(word, width, "config header");
+        state = InConfigGlobal;
+      end else begin
+        data_header(word, width);
+      end
+    endfunction
+
+    function void config_end(bit accepted);
+      if (!accepted) begin
+        err[ErrCfgReject] = 1'b1;
+      end else if (active.valid && active.epoch == staged.epoch) begin
+        err[ErrCfgEpoch] = 1'b1;
+      end else begin
+        pending = staged;
+        pending.valid = 1'b1;
+      end
+    endfunction
+
+    function void data_header(bit [31:0] word, int unsigned width);
+      bit [3:0] epoch;
+      int unsigned length;
+      epoch = word[28:25];
+      length = word[24:16] + 1;
+      frames_left = word[15:8];
+      frame_words = length;
+      word_in_frame = 0;
+      if (pending.valid && epoch == pending.epoch) begin
+        if (length == pending.frame_words) verdict = VerdictApply;
+        else begin
+          verdict = VerdictStale;
+          err[ErrLayout] = 1'b1;
+        end
+      end else if (active.valid && epoch == active.epoch) begin
+        if (length == active.frame_words) verdict = VerdictActive;
+        else begin
+          verdict = VerdictStale;
+          err[ErrLayout] = 1'b1;
+        end
+      end else begin
+        verdict = VerdictStale;
+      end
+      if (verdict == VerdictStale) begin
+        err[ErrStale] = 1'b1;
+        if (stale_count < 32'hFFFF) stale_count++;
+      end else begin
+        if (verdict == VerdictApply) apply_pending();
+        literal(word, width, $sformatf("data header %0d", packet_count));
+      end
+      state = (frames_left == 0) ? InHeader : InPayload;
+      running_crc = 32'hFFFF_FFFF;
+    endfunction
+
+    function void apply_pending();
+      field_t old_field;
+      field_t new_field;
+      bit was_on;
+      bit refused_now[MaxCores];
+      applies++;
+      for (int c = 0; c < num_cores; c++) begin
+        refused_now[c] = 1'b0;
+      end
+      for (int c = 0; c < num_cores; c++) begin
+        old_field = active.field[c];
+        new_field = pending.field[c];
+        was_on = core_on[c];
+        if (new_field.mode == ModeOff) begin
+          if (was_on) begin
+            core[c].end_test();
+            leaves++;
+          end
+          core_on[c] = 1'b0;
+        end else if (old_field.mode == ModeOff || !active.valid) begin
+          if (refuse_join[c]) begin
+            core[c].refused = 1'b1;
+            core[c].fail = 1'b1;
+            core_on[c] = 1'b0;
+            refused_now[c] = 1'b1;
+          end else begin
+            core[c].start_test(new_field.mode, new_field.reload);
+            core_on[c] = 1'b1;
+            joins++;
+          end
+        end else if (was_on) begin
+          if (old_field.mode != new_field.mode || old_field.reload != new_field.reload) begin
+            core[c].end_test();
+            core[c].start_test(new_field.mode, new_field.reload);
+          end
+        end
+      end
+      // a refused core reads off for the whole epoch, so the next layout naming it joins again
+      active = pending;
+      for (int c = 0; c < num_cores; c++) begin
+        if (refused_now[c]) active.field[c].mode = ModeOff;
+      end
+      clear_layout(pending);
+    endfunction
+
+    function void payload_word(bit [31:0] word, int unsigned width);
+      egress_entry entry;
+      segment_t segment;
+      int unsigned low;
+      int unsigned high;
+      int unsigned base;
+      field_t field;
+      running_crc = crc32_step(running_crc, word);
+      if (verdict != VerdictStale) begin
+        entry = new(EntryPayload, word, width,
+                    $sformatf("packet %0d frame %0d word %0d", packet_count, frame_count,
+                              word_in_frame));
+        entry.sof = (word_in_frame == 0);
+        base = 32 * word_in_frame;
+        for (int c = 0; c < num_cores; c++) begin
+          field = active.field[c];
+          if (!core_on[c]) continue;
+          low = (field.offset > base) ? field.offset : base;
+          high = (field.offset + field.width < base + 32) ? field.offset + field.width : base + 32;
+          if (low >= high) continue;
+          segment.core = c;
+          segment.word_bit = low - base;
+          segment.count = high - low;
+          segment.stream_bit = core[c].in_bits;
+          entry.segments.push_back(segment);
+          for (int b = low - base; b < high - base; b++) core[c].push_bit(word[b]);
+        end
+        push_entry(entry);
+      end
+      word_in_frame++;
+      if (word_in_frame == frame_words) state = InFrameCrc;
+    endfunction
+
+    function void frame_crc_word(bit [31:0] word, int unsigned width);
+      egress_entry entry;
+      bit bad;
+      bad = (word != ~running_crc);
+      if (bad) begin
+        err[ErrCrc] = 1'b1;
+        if (crc_count < 32'hFFFF) crc_count++;
+      end
+      if (verdict != VerdictStale) begin
+        entry = new(EntryFrameCrc, word, width, $sformatf("packet %0d frame %0d crc",
+                                                          packet_count, frame_count));
+        entry.crc_bad = bad;
+        push_entry(entry);
+      end
+      frame_count++;
+      frames_left--;
+      word_in_frame = 0;
+      running_crc = 32'hFFFF_FFFF;
+      state = (frames_left == 0) ? InHeader : InPayload;
+    endfunction
+
+    // expected egress word, resolved when the egress presents it
+    function bit [31:0] resolve(egress_entry entry);
+      bit [31:0] word;
+      case (entry.kind)
+        EntryPayload: begin
+          word = entry.word;
+          if (entry.sof) egress_crc = 32'hFFFF_FFFF;
+          foreach (entry.segments[s]) begin
+            for (int b = 0; b < entry.segments[s].count; b++) begin
+              word[entry.segments[s].word_bit+b] =
+                  core[entry.segments[s].core].out_bit(entry.segments[s].stream_bit + b);
+            end
+          end
+          egress_crc = crc32_step(egress_crc, word);
+        end
+        EntryFrameCrc: begin
+          word = entry.crc_bad ? egress_crc : ~egress_crc;
+          egress_crc = 32'hFFFF_FFFF;
+        end
+        default: word = entry.word;
+      endcase
+      return word;
+    endfunction
+
+    function void finish();
+      for (int c = 0; c < num_cores; c++) core[c].finish();
+    endfunction
+
+    function bit [31:0] err_register();
+      bit [31:0] value;
+      bit core_error;
+      value = {24'd0, err};
+      core_error = 1'b0;
+      for (int c = 0; c < num_cores; c++) begin
+        core_error |= core[c].refused | core[c].occ_timeout;
+      end
+      value[ErrCore] = core_error;
+      return value;
+    endfunction
+
+    function bit [31:0] epoch_register();
+      bit [31:0] value;
+      value = '0;
+      value[3:0] = active.valid ? active.epoch : 4'd0;
+      value[4] = active.valid;
+      value[11:8] = pending.valid ? pending.epoch : 4'd0;
+      value[12] = pending.valid;
+      return value;
+    endfunction
+  endclass
+
+endpackage

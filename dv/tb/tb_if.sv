@@ -1,0 +1,26 @@
+interface tb_if;
+
+  import cpn_model_pkg::MaxCores;
+
+  logic                clk;
+  logic                pclk;
+  logic                rst_n;
+  logic                tile_ctl_rst_n;
+  logic                presetn;
+  logic                trst_n;
+  logic                psel;
+  logic                penable;
+  logic                pwrite;
+  logic [12:0]         paddr;
+  logic [31:0]         pwdata;
+  logic [31:0]         prdata;
+  logic                pready;
+  logic                pslverr;
+  logic                irq;
+  logic [MaxCores-1:0] scan_en;
+  logic [MaxCores-1:0] iso_req;
+  logic [MaxCores-1:0] iso_ack;
+  logic [MaxCores-1:0] drain_req;
+  logic [MaxCores-1:0] occ_req;
+
+endinterface
