@@ -74,10 +74,9 @@ Reset of one domain alone
      - Every request to the tile (drain, isolation, tile reset, OCC) drops
        within three cycles, and the permit, and with it scan enable, shift and OCC request at
        the ports, drop too. This reset is meant to be asserted only together
-       with the tiles' own resets. After it, a controller that finds an
-       acknowledge still high raises no request until it has fallen, and one
-       that finds the isolation acknowledge high runs the restore sequence
-       first.
+       with the tiles' own resets. After it, a controller raises no request until
+       every acknowledge has fallen, and asks for no tile reset of a tile that
+       its power controller is already reconnecting.
    * - ``presetn_i`` alone
      - The APB front end returns to idle with ``pready_o`` low. If a request
        was outstanding across the crossing, the bus side sees it fall and ends

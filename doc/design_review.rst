@@ -35,7 +35,7 @@ The architecture was reviewed before design work by working concrete cases throu
    * - S5
      - A stale ack grants the permit to a tile that is being released. ``tile_ctl_rst_ni`` pulses alone during a test, and after reset the controller raises drain and isolation again, finds both synchronized acks still high, and grants the permit to a tile that is being reconnected without a tile reset. A late ack after a timeout does the same.
      - Serious
-     - A request is never raised while its ack is high and never dropped before its ack arrives, so a timeout flags the error and waits. After reset the restore sequence runs first if the isolation ack is high, and the permit is ANDed with the live isolation ack.
+     - A request is never raised while its ack is high and never dropped before its ack arrives, so a timeout flags the error and waits. After its reset the controller waits for every ack to fall before it takes a test, and the permit is ANDed with the live isolation ack. A tile reset is not requested then, because the requests already dropped with the reset and the tile is reconnecting, and the tiles' own resets come with the tile-control reset.
      - pending
    * - S6
      - A register launch replaces the tester's pending layout without a flag. The tester sends CONFIG for epoch E2, software launches its own layout with epoch E2 behind it, and DATA for E2 is unpacked with the software layout.

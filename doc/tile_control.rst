@@ -210,15 +210,14 @@ Resets
        withdraws the permit and runs the normal restore. An OCC request already
        raised is held until its acknowledge arrives or the restore times out.
 
-The internal state and every output toward the slice use the reset released
-and asserted on clock edges (``rst_sync_ni``). Only the four request port
-flops use the asynchronous reset (``rst_ni``). A reset of one domain therefore
-never changes a signal of the other domain near its sampling edge.
+Both reset inputs of the controller come from the tile-control reset, which
+is asserted and released on ``clk_i`` edges, so a reset of one domain never
+changes a signal of the other domain near its sampling edge.
 
 After its reset the controller waits two cycles for the acknowledge
-synchronizers to refill (they read high until then). If the isolation
-acknowledge is still high it runs the restore from the tile reset step, so
-the tile is reset before it is reconnected. Otherwise it waits for every
-acknowledge to fall. A test request is taken only after that, so a stale
-acknowledge can never grant a permit. In the restore after a reset the
-controller raises no request other than the tile reset.
+synchronizers to refill (they read high until then) and then waits for every
+acknowledge to fall. Its requests are already low at that point, so a tile
+that was isolated is being reconnected by its power controller, and the
+controller asks for no tile reset, because the tiles' own resets are asserted
+with this one. A test request is taken only after every acknowledge has
+fallen, so a stale acknowledge can never grant a permit.

@@ -274,9 +274,13 @@ module cpn_tile_ctl
     refuse_event = 1'b0;
 
     unique case (state_q)
+      // After its own reset every request is already low, so the tile may be
+      // reconnecting. No tile reset is asked for then, because the tile's own
+      // reset comes with this one. The controller only waits for every
+      // acknowledge to fall before it takes a new test.
       StStart: begin
         if (start_done) begin
-          state_d = iso_ack ? StResetRise : StUnisolate;
+          state_d = StUnisolate;
         end
       end
 
