@@ -24,7 +24,28 @@ elab: $(addprefix elab-,$(SIZES))
 elab-%:
 	$(ELAB_CMD) -GNumCores=$* -f $(RTL_LIST)
 
-test:
+PATTERN_DIR := build/patterns
+PATTERN_SETS := $(PATTERN_DIR)/stream6.pat $(PATTERN_DIR)/compare6.pat \
+  $(PATTERN_DIR)/compare_xheavy4.pat $(PATTERN_DIR)/stream_noreload4.pat
+
+# pattern sets that the top-level bench reads
+$(PATTERN_DIR)/stream6.pat:
+	@mkdir -p $(PATTERN_DIR)
+	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode stream --mask-reload 1 --patterns 6 --seed 11 --out $@
+
+$(PATTERN_DIR)/compare6.pat:
+	@mkdir -p $(PATTERN_DIR)
+	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 6 --seed 12 --out $@
+
+$(PATTERN_DIR)/compare_xheavy4.pat:
+	@mkdir -p $(PATTERN_DIR)
+	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 4 --xheavy --seed 13 --out $@
+
+$(PATTERN_DIR)/stream_noreload4.pat:
+	@mkdir -p $(PATTERN_DIR)
+	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode stream --mask-reload 0 --patterns 4 --seed 14 --out $@
+
+test: $(PATTERN_SETS)
 	$(PYTHON) dv/regress.py dv/tests/regress.tsv
 
 encode-rate:

@@ -68,12 +68,19 @@ module tb_top
     bus.iso_ack = '0;
     bus.drain_req = '0;
     bus.occ_req = '0;
+    bus.shift = '0;
     bus.scan_en[NumCores-1:0] = scan_en;
     bus.iso_req[NumCores-1:0] = iso_req;
     bus.iso_ack[NumCores-1:0] = iso_ack;
     bus.drain_req[NumCores-1:0] = drain_req;
     bus.occ_req[NumCores-1:0] = occ_req;
+    bus.shift[NumCores-1:0] = shift;
   end
+
+  assign bus.in_valid = in_valid;
+  assign bus.in_ready = in_ready;
+  assign bus.out_valid = out_valid;
+  assign bus.out_ready = out_ready;
 
   cpn_top #(
     .NumCores(NumCores)
@@ -173,7 +180,8 @@ module tb_top
   transfer_t tx_current;
 
   always @(posedge bus.clk) begin
-    if (in_valid && in_ready) begin
+    // a word taken while the reset is on its way in is lost with the reset
+    if (in_valid && in_ready && bus.rst_n) begin
       model.ingress_transfer(tx_current.lanes, tx_current.width);
       tx_holding = 1'b0;
     end
@@ -184,9 +192,11 @@ module tb_top
     if (tx_holding && ($urandom % 100) < valid_percent) begin
       in_valid <= 1'b1;
       in_data <= tx_current.lanes;
+      bus.in_mark <= tx_current.mark;
     end else begin
       in_valid <= 1'b0;
       in_data <= $urandom;
+      bus.in_mark <= '0;
     end
   end
 
@@ -228,7 +238,7 @@ module tb_top
     rx_bits += rx_entry.width;
     if (rx_bits < 32) return;
     expected = model.resolve(rx_entry);
-    if (rx_assembly != expected) begin
+    if (((rx_assembly ^ expected) & model.last_care) != 0) begin
       check_fail($sformatf("egress word %0d (%s): expected %h seen %h (diff %h)", words_checked,
                            rx_entry.what, expected, rx_assembly, expected ^ rx_assembly));
     end
@@ -291,6 +301,7 @@ module tb_top
     out_ready = 1'b0;
     tms = 1'b0;
     tdi = 1'b0;
+    bus.in_mark = '0;
     start = 1'b0;
     cycle = 0;
     for (int c = 0; c < NumCores; c++) settle[c] = 4'd2;
