@@ -2,13 +2,16 @@ Core slice
 ==========
 
 The core slice holds everything of one core that sits on the bus clock: the
-network node, the shift and capture sequencer, the decompressor and the
-compactor. The node hands the core's shift words to the sequencer one at a
+network node, the shift and capture sequencer, the decompressor, the
+compactor, the owner register, the LBIST controller with its MISR, and the
+diagnosis log. The node hands the core's shift words to the sequencer one at a
 time and takes one response word back for each of them. The sequencer counts
 the words of each pattern, drives scan enable and the shift pulse, asks the
 tile controller for captures, and steers the decompressor and the compactor.
-The stream formats and the meaning of every bit are given in the Per-core bit
-streams document.
+During logic BIST the LBIST controller takes the node's place as the source of
+shift words. The stream formats and the meaning of every bit are given in the
+Per-core bit streams document, logic BIST in the Logic BIST document and the
+log in the Diagnosis document.
 
 ::
 
@@ -17,6 +20,9 @@ streams document.
    stream  <----|       <--resp--  compactor <--tags--               <-- scan_out_i |<-- tile
                 |                  sequencer --> scan_en_o, shift_o                 |--> tile
                 |                  sequencer <-> capture request, done, error       |<-> tile controller
+                | lbist ctl --word-->  (in place of the node while LBIST owns)      |
+                |                  compactor --> MISR, diagnosis log                |--> registers
+                | owner <-- node sets, start, drained                               |
                 +-------------------------------------------------------------------+
 
 Ports
@@ -81,7 +87,7 @@ Ports
    * - ``grant_i``, ``refuse_i``
      - in
      - 1
-     - test permit granted or refused
+     - test permit granted or refused by the tile controller
    * - ``scan_allow_i``
      - in
      - 1
@@ -110,6 +116,53 @@ Ports
      - out
      - events
      - the node's stream events
+   * - ``lbist_start_i``
+     - in
+     - 1
+     - one-cycle pulse, software wrote START
+   * - ``lbist_seed_i``
+     - in
+     - 48
+     - ring seed of a run
+   * - ``lbist_patterns_i``
+     - in
+     - 16
+     - captures per run
+   * - ``lbist_expected_i``
+     - in
+     - 64
+     - expected signature
+   * - ``lbist_mask_i``
+     - in
+     - 256
+     - compactor mask of a run, 1 lets the chain through
+   * - ``owner_o``
+     - out
+     - ``owner_e``
+     - owner register (Idle, Stream or Lbist)
+   * - ``lbist_refused_o``
+     - out
+     - 1
+     - pulse, START refused because the stream owns the core
+   * - ``lbist_busy_o``, ``lbist_done_o``, ``lbist_pass_o``
+     - out
+     - 1
+     - run in progress, end-of-run pulse, result
+   * - ``lbist_signature_o``
+     - out
+     - 64
+     - the MISR
+   * - ``diag_o``, ``diag_entries_o``, ``diag_fail_count_o``
+     - out
+     - log
+     - first-fail log, filled entries and fail count
+   * - ``diag_clear_i``
+     - in
+     - 1
+     - one-cycle clear of the log and count
+
+All of these are in the bus domain. The LBIST inputs are read during a run
+and must not change between an accepted start and done.
 
 Pipeline
 --------
@@ -136,7 +189,8 @@ whatever their kind.
      - The registered tails are masked and compacted.
    * - 3
      - The compacted bits are compared and the response word is written into
-       the response queue.
+       the response queue. The same cycle feeds the MISR and the diagnosis
+       log, which are updated on the edge that ends it.
    * - 4
      - The response is valid toward the node, unless earlier responses are
        still queued.
@@ -182,6 +236,8 @@ Mode and mask reload are taken from each word.
      - ends the core's test
      - none
 
+During an LBIST run every word is a shift word (see LBIST words below).
+
 Mask and init words never wait for the scan state. They are taken in every
 state, during a capture as well, and their zero responses go out through the
 pipeline at once. Only a shift word waits for scan enable to settle, and while
@@ -225,6 +281,24 @@ States
 
 The capture request is a flop of its own on ``rst_sync_ni``, set and cleared on
 the same conditions as the Capture state.
+
+LBIST words
+~~~~~~~~~~~
+
+While the owner is Lbist the sequencer takes its words from the LBIST
+controller, and the node's word and response handshakes are held idle. Every
+LBIST word is a shift word with zero channel bits, and the controller marks
+whether its tails go into the MISR and whether it belongs to the final unload.
+The sequencer then differs from a stream test in these points only.
+
+* A shift word waiting in Idle moves the sequencer to Rise, because no mask or
+  init word comes first to raise scan enable.
+* The ring is never cleared, and the first shift word of a pattern does not
+  copy the staging mask to the active mask.
+* The last shift word of the final unload goes to Idle instead of Fall, so no
+  capture follows it, and the next word starts a new pattern count.
+* Responses are taken from the response queue as soon as they are valid and
+  are not sent to the node.
 
 Scan port timing
 ----------------
@@ -296,7 +370,8 @@ Decompressor
 
 The ring generator is the 48-bit ring of the Per-core bit streams document, with
 the feedback mask, injection positions and phase-shifter taps of the generated
-ring table package. An init or shift word steps it once. The step of the first
+ring table package. An init or shift word steps it once. At the grant of an
+LBIST run the ring is loaded with ``lbist_seed_i`` in one cycle. The step of the first
 init word of a pattern starts from zero. The phase shifter forms each chain
 input as the XOR of three ring bits and its output is registered every cycle
 from the ring's next state, so the chain-input register shows the phase shifter
@@ -305,7 +380,9 @@ of the new ring state in the cycle after each step and needs no load enable.
 Compactor and compare
 ---------------------
 
-The staging and active masks are both all ones after reset. A mask word writes
+The staging and active masks are both all ones after reset. At the grant of
+an LBIST run the active mask is loaded from ``lbist_mask_i``, and the staging
+mask is left as it is. A mask word writes
 its bits into the staging mask in the cycle after it is taken, and the first
 shift word of a pattern copies the staging mask to the active mask in the cycle
 after it is taken, before its own tails are compacted. Compacted bit ``k`` is
@@ -317,8 +394,9 @@ mask``. A shift word with any mismatch bit set sets ``fail_o``. The flag stays
 set until ``fail_clear_i``, and a set in the same cycle as the clear wins.
 
 A core refused its test permit must not read as a pass. ``fail_o`` is also set
-two cycles after any cycle in which ``refuse_i`` is high while the pending set
-or the active set names the core (valid, with a mode other than off). The node
+two cycles after any cycle in which the node's refusal (``refuse_i``, or the
+owner is Lbist) is high while the pending set or the active set names the
+core (valid, with a mode other than off). The node
 holds the applying header until the permit is granted or refused, so the
 pending set names the core whenever a refusal arrives.
 
@@ -328,14 +406,18 @@ Tile-controller outputs
 The slice is drained when the node is idle, the sequencer is in Idle with no
 response owed, and no capture request is up.
 
+The node receives the permit through the owner register. Its grant is
+``grant_i`` while the owner is Stream, and its refusal is ``refuse_i`` or an
+owner of Lbist, so a layout cannot activate the core during an LBIST run.
+
 .. list-table:: Outputs to the tile controller
    :header-rows: 1
 
    * - Output
      - Value
    * - ``test_req_o``
-     - the pending or the active set names the core, or the slice is not
-       drained
+     - the stream claims the core or the owner is Lbist (see the Logic BIST
+       document)
    * - ``scan_active_o``
      - scan enable before the ``scan_allow_i`` gate, in step with
        ``scan_en_o``
@@ -355,7 +437,9 @@ Bus-domain reset
 An assertion of ``rst_ni`` alone drops ``scan_en_o`` and ``shift_o`` at once.
 The node forgets both layout sets, the sequencer returns to Idle with a new
 pattern count, the ring and chain inputs clear, both masks return to all ones,
-the response queue empties and ``fail_o`` clears. ``rst_sync_ni`` asserts on a
+the response queue empties and ``fail_o`` clears. The owner returns to Idle,
+an LBIST run ends without a done pulse, the MISR and ``lbist_pass_o`` clear, and
+the diagnosis log and count empty. ``rst_sync_ni`` asserts on a
 later edge and clears ``test_req_o``, ``scan_active_o`` and ``capture_req_o``.
 The tile controller, which is not reset, sees the test request fall, completes
 any OCC handshake in progress and restores the tile. A done or error pulse that
@@ -390,3 +474,8 @@ Assertions
      - each taken word writes exactly one response, three cycles later
    * - ``SliceWordHold``, ``SliceResponseHold``
      - a word or response offered and not taken stays unchanged
+   * - ``SeqIdleNoShiftWord``
+     - outside LBIST, no shift word reaches the sequencer in Idle
+
+The checks of ownership, the LBIST run and the MISR are listed in the Logic
+BIST document, and those of the log in the Diagnosis document.

@@ -11,6 +11,8 @@ Coreopsis-PSN is a packetized scan network that carries compressed scan data bet
    epoch
    node
    core_slice
+   lbist
+   diagnosis
    tile_control
    bus_port
    registers

@@ -21,3 +21,10 @@ Failing tests
 * ``top_reset_tile_ctl_c2``: expects the tile requests to drop at the moment
   ``tile_ctl_rst_ni`` falls, where the specification allows up to three clock
   edges.
+
+Features not yet complete
+-------------------------
+
+* LBIST, the ownership arbiter and the diagnosis log are built in the core
+  slice, but their register windows are not built yet, so the top level ties
+  their inputs off and no top-level test reaches them.

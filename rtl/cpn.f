@@ -32,6 +32,10 @@ rtl/core/cpn_phase_shifter.sv
 rtl/core/cpn_decomp.sv
 rtl/core/cpn_compactor.sv
 rtl/core/cpn_seq.sv
+rtl/core/cpn_misr.sv
+rtl/core/cpn_diag.sv
+rtl/core/cpn_owner.sv
+rtl/core/cpn_lbist_ctl.sv
 rtl/core/cpn_core_slice.sv
 
 // tile control

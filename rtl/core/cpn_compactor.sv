@@ -15,6 +15,8 @@ module cpn_compactor
     input logic                  mask_compare_i,
     input logic [ShiftWordW-1:0] mask_data_i,
     input logic                  mask_swap_i,
+    input logic                  mask_load_i,
+    input logic [ NumChains-1:0] mask_load_data_i,
 
     // one tag per word, in the cycle its shift leaves
     input logic                tag_valid_i,
@@ -22,6 +24,9 @@ module cpn_compactor
     input logic                tag_compare_i,
     input logic [CompactW-1:0] expected_i,
     input logic [CompactW-1:0] compare_mask_i,
+    input logic                tag_first_i,
+    input logic [  IndexW-1:0] tag_index_i,
+    input logic                tag_signature_i,
 
     input logic [NumChains-1:0] scan_out_i,
 
@@ -29,6 +34,16 @@ module cpn_compactor
     output logic [ShiftWordW-1:0] resp_o,
     output logic                  resp_valid_o,
     input  logic                  resp_ready_i,
+
+    // results toward the signature and the log
+    output logic                result_valid_o,
+    output logic                result_first_o,
+    output logic                result_sample_o,
+    output logic [  IndexW-1:0] result_index_o,
+    output logic                result_signature_o,
+    output logic                result_fail_o,
+    output logic [CompactW-1:0] compacted_o,
+    output logic [CompactW-1:0] mismatch_o,
 
     input  logic fail_set_i,
     input  logic fail_clear_i,
@@ -46,6 +61,9 @@ module cpn_compactor
     logic                compare;
     logic [CompactW-1:0] expected;
     logic [CompactW-1:0] compare_mask;
+    logic                first;
+    logic [IndexW-1:0]   index;
+    logic                signature;
   } tag_t;
 
   // masks
@@ -70,7 +88,9 @@ module cpn_compactor
       active_q  <= '1;
     end else begin
       staging_q <= (staging_q & ~mask_we) | (mask_bit & mask_we);
-      if (mask_swap_i) begin
+      if (mask_load_i) begin
+        active_q <= mask_load_data_i;
+      end else if (mask_swap_i) begin
         active_q <= staging_q;
       end
     end
@@ -86,7 +106,10 @@ module cpn_compactor
           sample : tag_sample_i,
           compare: tag_compare_i,
           expected: expected_i,
-          compare_mask: compare_mask_i
+          compare_mask: compare_mask_i,
+          first: tag_first_i,
+          index: tag_index_i,
+          signature: tag_signature_i
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,6 +185,15 @@ module cpn_compactor
 
   assign resp_o = ShiftWordW'(resp_out);
 
+  assign result_valid_o = push;
+  assign result_first_o = tag_compact_q.first;
+  assign result_sample_o = tag_compact_q.sample;
+  assign result_index_o = tag_compact_q.index;
+  assign result_signature_o = tag_compact_q.signature;
+  assign result_fail_o = fail_hit;
+  assign compacted_o = compacted_q;
+  assign mismatch_o = mismatch;
+
   // a set in the same cycle as a clear wins
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,6 +212,8 @@ module cpn_compactor
   `CPN_ASSERT(CompactorTagToResponse, tag_valid_i |-> ##2 push, clk_i, rst_ni)
   `CPN_ASSERT(CompactorResponseFromTag, push |-> $past(tag_valid_i, 2), clk_i, rst_ni)
   `CPN_ASSERT(CompactorSampleIsWord, tag_sample_i |-> tag_valid_i, clk_i, rst_ni)
+  `CPN_ASSERT(CompactorSignatureIsSample, tag_signature_i |-> tag_sample_i, clk_i, rst_ni)
+  `CPN_ASSERT(CompactorLoadNotSwap, !(mask_load_i && mask_swap_i), clk_i, rst_ni)
   `CPN_ASSERT(
       CompactorMaskIndex,
       mask_write_i |-> int'(mask_index_i) < (mask_compare_i ? MaskWordsCompare : MaskWordsStream),

@@ -39,7 +39,24 @@ module cpn_core_slice
     output layout_t                   pending_o,
     output logic                      fail_o,
     input  logic                      fail_clear_i,
-    output stream_evt_t               evt_o
+    output stream_evt_t               evt_o,
+
+    // lbist, ownership and diagnosis
+    input  logic                                    lbist_start_i,
+    input  logic        [                RingW-1:0] lbist_seed_i,
+    input  logic        [          LbistCountW-1:0] lbist_patterns_i,
+    input  logic        [                MisrW-1:0] lbist_expected_i,
+    input  logic        [            NumChains-1:0] lbist_mask_i,
+    output owner_e                                  owner_o,
+    output logic                                    lbist_refused_o,
+    output logic                                    lbist_busy_o,
+    output logic                                    lbist_done_o,
+    output logic                                    lbist_pass_o,
+    output logic        [                MisrW-1:0] lbist_signature_o,
+    output diag_entry_t [          DiagEntries-1:0] diag_o,
+    output logic        [$clog2(DiagEntries+1)-1:0] diag_entries_o,
+    output logic        [           DiagCountW-1:0] diag_fail_count_o,
+    input  logic                                    diag_clear_i
 );
 
   // Four words can be in flight between the handshake and the response
@@ -49,12 +66,16 @@ module cpn_core_slice
   localparam int unsigned IndexW = $clog2(ShiftWords);
 
   // node
-  core_word_t                  word;
-  logic                        word_valid;
-  logic                        word_ready;
+  core_word_t                  node_word;
+  logic                        node_word_valid;
+  logic                        node_word_ready;
   logic       [ShiftWordW-1:0] resp;
   logic                        resp_valid;
   logic                        resp_ready;
+  logic                        node_resp_valid;
+  logic                        node_resp_ready;
+  logic                        node_grant;
+  logic                        node_refuse;
   logic                        node_idle;
 
   cpn_node #(
@@ -68,19 +89,95 @@ module cpn_core_slice
       .dn_beat_o   (dn_beat_o),
       .dn_valid_o  (dn_valid_o),
       .dn_ready_i  (dn_ready_i),
-      .word_o      (word),
-      .word_valid_o(word_valid),
-      .word_ready_i(word_ready),
+      .word_o      (node_word),
+      .word_valid_o(node_word_valid),
+      .word_ready_i(node_word_ready),
       .resp_i      (resp),
-      .resp_valid_i(resp_valid),
-      .resp_ready_o(resp_ready),
-      .grant_i     (grant_i),
-      .refuse_i    (refuse_i),
+      .resp_valid_i(node_resp_valid),
+      .resp_ready_o(node_resp_ready),
+      .grant_i     (node_grant),
+      .refuse_i    (node_refuse),
       .active_o    (active_o),
       .pending_o   (pending_o),
       .idle_o      (node_idle),
       .evt_o       (evt_o)
   );
+
+  // ownership
+  owner_e owner;
+  logic   lbist_owned;
+  logic   stream_claim;
+  logic   lbist_accept;
+  logic   lbist_busy;
+  logic   names_core;
+  logic   drained;
+  logic   seq_idle;
+
+  cpn_owner u_owner (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stream_names_i (names_core),
+      .drained_i      (drained),
+      .lbist_start_i  (lbist_start_i),
+      .lbist_busy_i   (lbist_busy),
+      .owner_o        (owner),
+      .stream_claim_o (stream_claim),
+      .lbist_accept_o (lbist_accept),
+      .lbist_refused_o(lbist_refused_o)
+  );
+
+  assign lbist_owned = owner == OwnerLbist;
+  assign owner_o = owner;
+
+  // A layout that would activate the core while lbist owns it is refused
+  // for its whole epoch.
+  assign node_grant = grant_i && (owner == OwnerStream);
+  assign node_refuse = refuse_i || lbist_owned;
+
+  // lbist run
+  core_word_t             lbist_word;
+  logic                   lbist_word_valid;
+  logic                   lbist_compact;
+  logic                   lbist_final;
+  logic                   lbist_load;
+  logic                   misr_clear;
+  logic       [MisrW-1:0] signature;
+  core_word_t             word;
+  logic                   word_valid;
+  logic                   word_ready;
+
+  cpn_lbist_ctl u_lbist_ctl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (lbist_accept),
+      .patterns_i    (lbist_patterns_i),
+      .expected_i    (lbist_expected_i),
+      .test_req_i    (test_req_o),
+      .grant_i       (grant_i),
+      .refuse_i      (refuse_i),
+      .capture_err_i (capture_err_i),
+      .word_o        (lbist_word),
+      .word_valid_o  (lbist_word_valid),
+      .word_ready_i  (word_ready),
+      .word_compact_o(lbist_compact),
+      .word_final_o  (lbist_final),
+      .seq_idle_i    (seq_idle),
+      .load_o        (lbist_load),
+      .misr_clear_o  (misr_clear),
+      .signature_i   (signature),
+      .busy_o        (lbist_busy),
+      .done_o        (lbist_done_o),
+      .pass_o        (lbist_pass_o)
+  );
+
+  assign lbist_busy_o = lbist_busy;
+
+  // word source, and lbist responses dropped at once
+  assign word = lbist_owned ? lbist_word : node_word;
+  assign word_valid = lbist_owned ? lbist_word_valid : node_word_valid;
+  assign node_word_ready = word_ready && !lbist_owned;
+  assign node_resp_valid = resp_valid && !lbist_owned;
+  assign resp_ready = node_resp_ready || lbist_owned;
 
   // sequencer
   logic                  resp_taken;
@@ -96,41 +193,49 @@ module cpn_core_slice
   logic                  tag_compare;
   logic [  CompactW-1:0] expected;
   logic [  CompactW-1:0] compare_mask;
-  logic                  seq_idle;
+  logic                  tag_first;
+  logic [    IndexW-1:0] tag_index;
+  logic                  tag_signature;
 
   assign resp_taken = resp_valid && resp_ready;
 
   cpn_seq #(
       .RespDepth(RespDepth)
   ) u_seq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rst_sync_ni   (rst_sync_ni),
-      .word_i        (word),
-      .word_valid_i  (word_valid),
-      .word_ready_o  (word_ready),
-      .resp_taken_i  (resp_taken),
-      .settle_i      (settle_i),
-      .scan_allow_i  (scan_allow_i),
-      .capture_done_i(capture_done_i),
-      .capture_err_i (capture_err_i),
-      .capture_req_o (capture_req_o),
-      .scan_active_o (scan_active_o),
-      .scan_en_o     (scan_en_o),
-      .shift_o       (shift_o),
-      .ring_step_o   (ring_step),
-      .ring_clear_o  (ring_clear),
-      .mask_write_o  (mask_write),
-      .mask_index_o  (mask_index),
-      .mask_compare_o(mask_compare),
-      .mask_data_o   (mask_data),
-      .mask_swap_o   (mask_swap),
-      .tag_valid_o   (tag_valid),
-      .tag_sample_o  (tag_sample),
-      .tag_compare_o (tag_compare),
-      .expected_o    (expected),
-      .compare_mask_o(compare_mask),
-      .idle_o        (seq_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
+      .word_i         (word),
+      .word_valid_i   (word_valid),
+      .word_ready_o   (word_ready),
+      .resp_taken_i   (resp_taken),
+      .settle_i       (settle_i),
+      .lbist_i        (lbist_owned),
+      .lbist_compact_i(lbist_compact),
+      .lbist_final_i  (lbist_final),
+      .scan_allow_i   (scan_allow_i),
+      .capture_done_i (capture_done_i),
+      .capture_err_i  (capture_err_i),
+      .capture_req_o  (capture_req_o),
+      .scan_active_o  (scan_active_o),
+      .scan_en_o      (scan_en_o),
+      .shift_o        (shift_o),
+      .ring_step_o    (ring_step),
+      .ring_clear_o   (ring_clear),
+      .mask_write_o   (mask_write),
+      .mask_index_o   (mask_index),
+      .mask_compare_o (mask_compare),
+      .mask_data_o    (mask_data),
+      .mask_swap_o    (mask_swap),
+      .tag_valid_o    (tag_valid),
+      .tag_sample_o   (tag_sample),
+      .tag_compare_o  (tag_compare),
+      .expected_o     (expected),
+      .compare_mask_o (compare_mask),
+      .tag_first_o    (tag_first),
+      .tag_index_o    (tag_index),
+      .tag_signature_o(tag_signature),
+      .idle_o         (seq_idle)
   );
 
   // decompressor
@@ -140,39 +245,89 @@ module cpn_core_slice
       .step_i    (ring_step),
       .clear_i   (ring_clear),
       .channels_i(word.data[NumChannels-1:0]),
+      .load_i    (lbist_load),
+      .seed_i    (lbist_seed_i),
       .chains_o  (scan_in_o)
   );
 
   // compactor
-  logic refused_q;
+  logic                refused_q;
+  logic                result_valid;
+  logic                result_first;
+  logic                result_sample;
+  logic [  IndexW-1:0] result_index;
+  logic                result_signature;
+  logic                result_fail;
+  logic [CompactW-1:0] compacted;
+  logic [CompactW-1:0] mismatch;
 
   cpn_compactor #(
       .RespDepth(RespDepth)
   ) u_compactor (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .mask_write_i  (mask_write),
-      .mask_index_i  (mask_index),
-      .mask_compare_i(mask_compare),
-      .mask_data_i   (mask_data),
-      .mask_swap_i   (mask_swap),
-      .tag_valid_i   (tag_valid),
-      .tag_sample_i  (tag_sample),
-      .tag_compare_i (tag_compare),
-      .expected_i    (expected),
-      .compare_mask_i(compare_mask),
-      .scan_out_i    (scan_out_i),
-      .resp_o        (resp),
-      .resp_valid_o  (resp_valid),
-      .resp_ready_i  (resp_ready),
-      .fail_set_i    (refused_q),
-      .fail_clear_i  (fail_clear_i),
-      .fail_o        (fail_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mask_write_i      (mask_write),
+      .mask_index_i      (mask_index),
+      .mask_compare_i    (mask_compare),
+      .mask_data_i       (mask_data),
+      .mask_swap_i       (mask_swap),
+      .mask_load_i       (lbist_load),
+      .mask_load_data_i  (lbist_mask_i),
+      .tag_valid_i       (tag_valid),
+      .tag_sample_i      (tag_sample),
+      .tag_compare_i     (tag_compare),
+      .expected_i        (expected),
+      .compare_mask_i    (compare_mask),
+      .tag_first_i       (tag_first),
+      .tag_index_i       (tag_index),
+      .tag_signature_i   (tag_signature),
+      .scan_out_i        (scan_out_i),
+      .resp_o            (resp),
+      .resp_valid_o      (resp_valid),
+      .resp_ready_i      (resp_ready),
+      .result_valid_o    (result_valid),
+      .result_first_o    (result_first),
+      .result_sample_o   (result_sample),
+      .result_index_o    (result_index),
+      .result_signature_o(result_signature),
+      .result_fail_o     (result_fail),
+      .compacted_o       (compacted),
+      .mismatch_o        (mismatch),
+      .fail_set_i        (refused_q),
+      .fail_clear_i      (fail_clear_i),
+      .fail_o            (fail_o)
   );
 
-  // test ownership
-  logic names_core;
-  logic drained;
+  // signature
+  cpn_misr u_misr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (misr_clear),
+      .update_i   (result_signature),
+      .data_i     (compacted),
+      .signature_o(signature)
+  );
+
+  assign lbist_signature_o = signature;
+
+  // first-fail log
+  cpn_diag u_diag (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .result_valid_i (result_valid),
+      .result_first_i (result_first),
+      .result_sample_i(result_sample),
+      .result_index_i (result_index),
+      .result_fail_i  (result_fail),
+      .compacted_i    (compacted),
+      .mismatch_i     (mismatch),
+      .clear_i        (diag_clear_i),
+      .entries_o      (diag_o),
+      .entry_count_o  (diag_entries_o),
+      .fail_count_o   (diag_fail_count_o)
+  );
+
+  // test request
   logic test_req_q;
 
   assign names_core = (pending_o.valid && (pending_o.mode != ModeOff)) ||
@@ -180,12 +335,12 @@ module cpn_core_slice
   assign drained = node_idle && seq_idle && !capture_req_o;
 
   // A refusal while a set names the core marks it failed, so a refused core
-  // never reads as a pass.
+  // never reads as a pass. A refusal because lbist owns the core counts too.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refused_q <= 1'b0;
     end else begin
-      refused_q <= refuse_i && names_core;
+      refused_q <= node_refuse && names_core;
     end
   end
 
@@ -193,7 +348,7 @@ module cpn_core_slice
     if (!rst_sync_ni) begin
       test_req_q <= 1'b0;
     end else begin
-      test_req_q <= names_core || !drained;
+      test_req_q <= stream_claim || lbist_owned;
     end
   end
 
@@ -208,8 +363,10 @@ module cpn_core_slice
   logic [ RunW-1:0] disable_run_q;
   logic [OwedW-1:0] owed_q;
   logic             word_take;
+  logic             owner_stream;
 
   assign word_take = word_valid && word_ready && !word.last;
+  assign owner_stream = owner == OwnerStream;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,9 +401,19 @@ module cpn_core_slice
   `CPN_ASSERT(SliceScanAllowed, !$past(scan_allow_i) |-> !scan_en_o && !shift_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponsePerWord, resp_valid |-> owed_q != '0, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponseBound, owed_q <= OwedW'(RespDepth), clk_i, rst_ni)
-  `CPN_ASSERT(SliceWordHold, word_valid && !word_ready |=> word_valid && $stable(word), clk_i,
-              rst_ni)
+  `CPN_ASSERT(SliceWordHold, node_word_valid && !node_word_ready |=> node_word_valid && $stable
+                             (node_word), clk_i, rst_ni)
   `CPN_ASSERT(SliceResponseHold, resp_valid && !resp_ready |=> resp_valid && $stable(resp), clk_i,
               rst_ni)
+
+  // ownership
+  `CPN_ASSERT(SliceLbistNoNodeWord, lbist_owned |-> !node_word_valid, clk_i, rst_ni)
+  `CPN_ASSERT(SliceLbistNotActive, lbist_owned |-> !(active_o.valid && active_o.mode != ModeOff),
+              clk_i, rst_ni)
+  `CPN_ASSERT(SliceStreamNotLbist, owner_stream |-> !lbist_busy, clk_i, rst_ni)
+  `CPN_ASSERT(SliceStreamWordOwned, node_word_valid |-> owner_stream || names_core, clk_i, rst_ni)
+  `CPN_ASSERT(SliceLbistShiftGranted, shift_o && lbist_owned |-> $past(grant_i), clk_i, rst_ni)
+  `CPN_ASSERT(SliceSignatureInLbist, result_signature |-> lbist_owned && lbist_busy, clk_i, rst_ni)
+  `CPN_ASSERT(SliceSignatureAfterFirstUnload, tag_signature |-> $past(lbist_compact), clk_i, rst_ni)
 
 endmodule

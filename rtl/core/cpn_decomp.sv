@@ -9,6 +9,8 @@ module cpn_decomp
     input logic                   step_i,
     input logic                   clear_i,
     input logic [NumChannels-1:0] channels_i,
+    input logic                   load_i,
+    input logic [      RingW-1:0] seed_i,
 
     output logic [NumChains-1:0] chains_o
 );
@@ -32,7 +34,15 @@ module cpn_decomp
     end
   end
 
-  assign ring_d = step_i ? ring_next : ring_q;
+  always_comb begin
+    if (load_i) begin
+      ring_d = seed_i;
+    end else if (step_i) begin
+      ring_d = ring_next;
+    end else begin
+      ring_d = ring_q;
+    end
+  end
 
   // The chain inputs always follow the ring, so they need no load enable.
   // They only matter in the cycle after a shift word's step.
@@ -54,6 +64,7 @@ module cpn_decomp
   assign chains_o = chains_q;
 
   `CPN_ASSERT_KNOWN(DecompRingKnown, ring_q, clk_i, rst_ni)
+  `CPN_ASSERT(DecompNoLoadWithStep, !(load_i && step_i), clk_i, rst_ni)
 
   initial begin
     assert (cpn_ring_table_pkg::NumInject == NumChannels)

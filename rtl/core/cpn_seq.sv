@@ -19,6 +19,11 @@ module cpn_seq
 
     input logic [SettleW-1:0] settle_i,
 
+    // lbist words, every one a shift word
+    input logic lbist_i,
+    input logic lbist_compact_i,
+    input logic lbist_final_i,
+
     // tile controller
     input  logic scan_allow_i,
     input  logic capture_done_i,
@@ -45,6 +50,9 @@ module cpn_seq
     output logic                  tag_compare_o,
     output logic [  CompactW-1:0] expected_o,
     output logic [  CompactW-1:0] compare_mask_o,
+    output logic                  tag_first_o,
+    output logic [    IndexW-1:0] tag_index_o,
+    output logic                  tag_signature_o,
 
     output logic idle_o
 );
@@ -89,7 +97,10 @@ module cpn_seq
   logic                 last_shift;
 
   always_comb begin
-    if (fresh_q || word_i.restart) begin
+    if (lbist_i) begin
+      phase = PhaseShift;
+      index = fresh_q ? '0 : index_q;
+    end else if (fresh_q || word_i.restart) begin
       phase = word_i.mask_reload ? PhaseMask : PhaseInit;
       index = '0;
     end else begin
@@ -144,7 +155,7 @@ module cpn_seq
     phase_d = phase_q;
     index_d = index_q;
     fresh_d = fresh_q;
-    if (marker_fire) begin
+    if (marker_fire || (shift_fire && last_shift && lbist_i && lbist_final_i)) begin
       fresh_d = 1'b1;
     end else if (take) begin
       fresh_d = 1'b0;
@@ -165,7 +176,7 @@ module cpn_seq
         end
         PhaseShift: begin
           if (last_shift) begin
-            phase_d = word_i.mask_reload ? PhaseMask : PhaseInit;
+            phase_d = lbist_i ? PhaseShift : word_i.mask_reload ? PhaseMask : PhaseInit;
             index_d = '0;
           end
         end
@@ -190,13 +201,17 @@ module cpn_seq
     wait_d  = wait_q;
     unique case (state_q)
       StIdle: begin
-        if (take) begin
+        // An lbist run has no mask or init word to raise scan enable, so its
+        // first shift word does that itself while it waits.
+        if (take || (lbist_i && word_valid_i && !is_marker)) begin
           state_d = StRise;
           wait_d  = rise_wait;
         end
       end
       StRise, StShift: begin
         if (marker_fire) begin
+          state_d = StIdle;
+        end else if (shift_fire && last_shift && lbist_i && lbist_final_i) begin
           state_d = StIdle;
         end else if (shift_fire && last_shift) begin
           state_d = StFall;
@@ -313,20 +328,27 @@ module cpn_seq
   logic                  tag_compare_q;
   logic [  CompactW-1:0] expected_q;
   logic [  CompactW-1:0] compare_mask_q;
+  logic                  tag_first_q;
+  logic [    IndexW-1:0] tag_index_q;
+  logic                  tag_signature_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_write_q  <= 1'b0;
-      mask_swap_q   <= 1'b0;
-      tag_valid_q   <= 1'b0;
-      tag_sample_q  <= 1'b0;
+      mask_write_q <= 1'b0;
+      mask_swap_q <= 1'b0;
+      tag_valid_q <= 1'b0;
+      tag_sample_q <= 1'b0;
       tag_compare_q <= 1'b0;
+      tag_first_q <= 1'b0;
+      tag_signature_q <= 1'b0;
     end else begin
-      mask_write_q  <= take && is_mask;
-      mask_swap_q   <= shift_fire && (index == '0);
-      tag_valid_q   <= take;
-      tag_sample_q  <= shift_fire;
+      mask_write_q <= take && is_mask;
+      mask_swap_q <= shift_fire && (index == '0) && !lbist_i;
+      tag_valid_q <= take;
+      tag_sample_q <= shift_fire;
       tag_compare_q <= word_i.mode == ModeCompare;
+      tag_first_q <= take && (fresh_q || word_i.restart);
+      tag_signature_q <= shift_fire && lbist_i && lbist_compact_i;
     end
   end
 
@@ -337,12 +359,14 @@ module cpn_seq
       mask_data_q <= '0;
       expected_q <= '0;
       compare_mask_q <= '0;
+      tag_index_q <= '0;
     end else if (take) begin
       mask_index_q <= index;
       mask_compare_q <= word_i.mode == ModeCompare;
       mask_data_q <= word_i.data;
       expected_q <= word_i.data[2*CompactW-1:CompactW];
       compare_mask_q <= word_i.data[3*CompactW-1:2*CompactW];
+      tag_index_q <= index;
     end
   end
 
@@ -356,6 +380,9 @@ module cpn_seq
   assign tag_compare_o = tag_compare_q;
   assign expected_o = expected_q;
   assign compare_mask_o = compare_mask_q;
+  assign tag_first_o = tag_first_q;
+  assign tag_index_o = tag_index_q;
+  assign tag_signature_o = tag_signature_q;
 
   assign idle_o = (state_q == StIdle) && (owed_q == '0);
 
@@ -369,7 +396,11 @@ module cpn_seq
       clk_i, rst_ni)
   `CPN_ASSERT(SeqOwedBound, owed_q <= OwedW'(RespDepth), clk_i, rst_ni)
   `CPN_ASSERT(SeqOwedReturn, resp_taken_i |-> owed_q != '0, clk_i, rst_ni)
-  `CPN_ASSERT(SeqIdleNoShiftWord, state_q == StIdle && word_valid_i |-> !is_shift, clk_i, rst_ni)
+  `CPN_ASSERT(SeqIdleNoShiftWord, state_q == StIdle && word_valid_i && !lbist_i |-> !is_shift,
+              clk_i, rst_ni)
+  `CPN_ASSERT(SeqLbistShiftOnly, lbist_i && word_valid_i |-> is_shift || is_marker, clk_i, rst_ni)
+  `CPN_ASSERT(SeqLbistNoInit, lbist_i |-> !ring_clear_o && !mask_swap_o, clk_i, rst_ni)
+  `CPN_ASSERT(SeqSignatureOnShift, tag_signature_o |-> tag_sample_o, clk_i, rst_ni)
   `CPN_ASSERT(SeqCaptureState, capture_req_q == (state_q == StCapture), clk_i,
               rst_ni && rst_sync_ni)
   `CPN_ASSERT(SeqNoShiftInError, state_q == StError |-> !shift_fire && !scan_en_next, clk_i, rst_ni)

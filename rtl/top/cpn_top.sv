@@ -212,6 +212,15 @@ module cpn_top
     logic capture_err;
     layout_t active;
     layout_t pending;
+    owner_e owner;
+    logic lbist_refused;
+    logic lbist_busy;
+    logic lbist_done;
+    logic lbist_pass;
+    logic [MisrW-1:0] lbist_signature;
+    diag_entry_t [DiagEntries-1:0] diag;
+    logic [$clog2(DiagEntries+1)-1:0] diag_entries;
+    logic [DiagCountW-1:0] diag_fail_count;
 
     cpn_core_slice #(
       .NodeId(c)
@@ -242,8 +251,28 @@ module cpn_top
       .pending_o      (pending),
       .fail_o         (core_fail[c]),
       .fail_clear_i   (fail_clear[c]),
-      .evt_o          (node_evt[c])
+      .evt_o          (node_evt[c]),
+      .lbist_start_i      (1'b0),
+      .lbist_seed_i       ('0),
+      .lbist_patterns_i   ('0),
+      .lbist_expected_i   ('0),
+      .lbist_mask_i       ('0),
+      .owner_o            (owner),
+      .lbist_refused_o    (lbist_refused),
+      .lbist_busy_o       (lbist_busy),
+      .lbist_done_o       (lbist_done),
+      .lbist_pass_o       (lbist_pass),
+      .lbist_signature_o  (lbist_signature),
+      .diag_o             (diag),
+      .diag_entries_o     (diag_entries),
+      .diag_fail_count_o  (diag_fail_count),
+      .diag_clear_i       (1'b0)
     );
+
+    // lbist and diagnosis, not yet in the register file
+    logic unused_lbist;
+    assign unused_lbist = ^{owner, lbist_refused, lbist_busy, lbist_done, lbist_pass,
+                            lbist_signature, diag, diag_entries, diag_fail_count};
 
     cpn_tile_ctl u_tile_ctl (
       .clk_i            (clk_i),
