@@ -88,7 +88,9 @@ def build(row, root, jobs):
         command = fill(os.environ["SIM_BUILD"], row, out)
     else:
         # random initial state at run time needs these at build time
+        # the C++ of the large benches builds at low optimization to keep CI short
         command = fill("verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique"
+                       " -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'"
                        f" -j {jobs} -f {{filelist}} --top-module {{top}} {{params}} -Mdir {{build}} -o sim",
                        row, out)
     (root / out).mkdir(parents=True, exist_ok=True)

@@ -45,7 +45,13 @@ def make_copy(mutant):
     lines = target.read_text().split("\n")
     number = int(mutant["line"])
     if number > len(lines) or lines[number - 1].split("//")[0].strip() != mutant["old"]:
-        return None, "line gone"
+        # a line that edits above it have moved is followed when its text is
+        # still unique in the file
+        places = [index + 1 for index, text in enumerate(lines)
+                  if text.split("//")[0].strip() == mutant["old"]]
+        if len(places) != 1:
+            return None, "line gone"
+        number = places[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + mutant["new"]
