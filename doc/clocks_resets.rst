@@ -71,12 +71,20 @@ Reset of one domain alone
        An APB access in progress is ended with PSLVERR, and accesses made while
        the bus domain is in reset are answered with PSLVERR and not performed.
    * - ``tile_ctl_rst_ni`` alone
-     - Every request to the tile (drain, isolation, tile reset, OCC) drops
-       within three cycles, and the permit, and with it scan enable, shift and OCC request at
-       the ports, drop too. This reset is meant to be asserted only together
-       with the tiles' own resets. After it, a controller raises no request until
-       every acknowledge has fallen, and asks for no tile reset of a tile that
-       its power controller is already reconnecting.
+     - The tile-control domain enters reset on the second rising edge of
+       ``clk_i`` after the input falls, and the permit and scan allow fall
+       with it. Scan enable and shift at the ports fall on the third edge, and
+       every request to the tile (drain, isolation, tile reset, OCC) falls on
+       the fourth, so a tile always sees scan enable low for a cycle before its
+       isolation request falls. This reset is meant to be asserted only
+       together with the tiles' own resets. After it, a controller raises no
+       request until every acknowledge has fallen, asks for no tile reset of a
+       tile that its power controller is already reconnecting, refuses a test
+       request that is still up from before the reset until the slice has
+       dropped it, and answers a capture request made without the permit with a
+       capture error at once. A stream test cut this way therefore ends with
+       the refused and fail flags of its core set, and its sequencer returns
+       zero out words until a layout turns the core off.
    * - ``presetn_i`` alone
      - The APB front end returns to idle with ``pready_o`` low. If a request
        was outstanding across the crossing, the bus side sees it fall and ends

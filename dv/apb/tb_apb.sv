@@ -237,6 +237,17 @@ module tb_apb;
   else note_failure("in_ready_o high while the bus domain is in reset");
 
   // apb master
+  // The bus is released half a cycle after an access unless the next one has
+  // started, so psel and penable never take two writes in one time step.
+  bit master_busy;
+
+  always @(negedge pclk_i) begin
+    if (!master_busy) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+    end
+  end
+
   task automatic apb_access_now(input bit write, input logic [12:0] addr,
                                 input logic [31:0] wdata, output result_t result);
     int unsigned budget;
@@ -247,6 +258,7 @@ module tb_apb;
     result.start = $realtime;
     result.finish = 0;
     access_preset_falls = preset_falls;
+    master_busy = 1'b1;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -280,8 +292,7 @@ module tb_apb;
       end
     end
     result.finish = $realtime;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    master_busy = 1'b0;
   endtask
 
   task automatic apb_access(input bit write, input logic [12:0] addr, input logic [31:0] wdata,

@@ -61,12 +61,14 @@ module cpn_handshake
   end
 
   // The port copy is loaded beside req_q and is the only flop on
-  // port_rst_ni, so the request drops at once on that reset and nothing
-  // inside samples a flop that it resets.
+  // port_rst_ni, and nothing inside samples it. It holds while rst_ni is
+  // asserted and drops on port_rst_ni, which the top asserts two edges later,
+  // so the tile sees scan enable fall a cycle before its requests. Both resets
+  // change on clock edges only, so rst_ni serves as a load enable here.
   always_ff @(posedge clk_i or negedge port_rst_ni) begin
     if (!port_rst_ni) begin
       port_req_q <= 1'b0;
-    end else begin
+    end else if (rst_ni) begin
       port_req_q <= req_d & allow_i;
     end
   end

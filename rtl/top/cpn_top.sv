@@ -63,6 +63,7 @@ module cpn_top
   // other domain, still running, samples it.
   logic rst_bus_n;
   logic rst_tile_n;
+  logic rst_tile_port_n;
 
   cpn_rst_sync #(
     .SyncAssert(1'b1)
@@ -78,6 +79,16 @@ module cpn_top
     .clk_i (clk_i),
     .rst_ni(tile_ctl_rst_ni),
     .rst_no(rst_tile_n)
+  );
+
+  // two edges later, so the tile requests fall a cycle after the gated scan enable
+  cpn_rst_sync #(
+    .Stages    (4),
+    .SyncAssert(1'b1)
+  ) u_rst_tile_port (
+    .clk_i (clk_i),
+    .rst_ni(tile_ctl_rst_ni),
+    .rst_no(rst_tile_port_n)
   );
 
   // register access
@@ -276,7 +287,7 @@ module cpn_top
 
     cpn_tile_ctl u_tile_ctl (
       .clk_i            (clk_i),
-      .rst_ni           (rst_tile_n),
+      .rst_ni           (rst_tile_port_n),
       .rst_sync_ni      (rst_tile_n),
       .test_req_i       (test_req),
       .capture_req_i    (capture_req),
