@@ -210,9 +210,13 @@ Resets
        withdraws the permit and runs the normal restore. An OCC request already
        raised is held until its acknowledge arrives or the restore times out.
 
-Both reset inputs of the controller come from the tile-control reset, which
-is asserted and released on ``clk_i`` edges, so a reset of one domain never
-changes a signal of the other domain near its sampling edge.
+Both reset inputs of the controller come from the tile-control reset and are
+asserted and released on ``clk_i`` edges, so a reset of one domain never
+changes a signal of the other domain near its sampling edge. The request port
+flops hold their value while the controller's state is in reset and fall on
+the second input (``rst_ni``), which the top asserts two edges after the first
+(``rst_sync_ni``). Scan enable at the slice's port, gated by scan allow, falls
+a cycle before the isolation request.
 
 After its reset the controller waits two cycles for the acknowledge
 synchronizers to refill (they read high until then) and then waits for every
@@ -221,3 +225,11 @@ that was isolated is being reconnected by its power controller, and the
 controller asks for no tile reset, because the tiles' own resets are asserted
 with this one. A test request is taken only after every acknowledge has
 fallen, so a stale acknowledge can never grant a permit.
+
+A test request that is still up when the controller leaves its reset belongs
+to a test that went on in the slice while the tile was reset with the
+controller. The controller refuses it (``refuse_o`` and the refused error) and
+takes no new test until the slice has dropped its request once. A capture
+request made while the permit is not granted is answered at once with
+``capture_err_o``, so the slice ends the test with an error instead of
+waiting.
