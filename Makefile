@@ -7,7 +7,7 @@ PYTHON ?= python3
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: lint elab test encode-rate ring-table-check mutants
+.PHONY: lint elab test encode-rate ring-table-check mutants model
 
 # lint: Verilator and slang at every size
 lint: $(addprefix lint-verilator-,$(SIZES)) $(addprefix lint-slang-,$(SIZES))
@@ -56,3 +56,7 @@ ring-table-check:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units dv/mutants/units_ready.txt
+
+# protocol models, outside CI
+model:
+	dv/murphi/run.sh build/model

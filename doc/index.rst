@@ -21,6 +21,7 @@ Coreopsis-PSN is a packetized scan network that carries compressed scan data bet
    interface
    budgets
    verification
+   protocol_models
    node_tb
    apb_tb
    pattern_tool
