@@ -28,3 +28,19 @@ Features not yet complete
 * LBIST, the ownership arbiter and the diagnosis log are built in the core
   slice, but their register windows are not built yet, so the top level ties
   their inputs off and no top-level test reaches them.
+
+Weaknesses found by the protocol models
+---------------------------------------
+
+The epoch model (see the protocol models section) passes only under rules
+that the design does not have yet. These are open:
+
+* A replacement CONFIG that is lost (bad CRC, or a header error followed by
+  SYNC) leaves the earlier pending layout in force, so the next DATA packet is
+  shifted under a layout the source meant to replace.
+* Two rejected CONFIG packets in a row can bring a source that alternates
+  epochs back to the active epoch, and its DATA is then shifted under the old
+  layout. The same happens when a CONFIG with the active epoch is rejected.
+* A register launch must be refused when its epoch equals the active epoch,
+  and the ingress's copy of the pending state must follow exactly the nodes'
+  rules, frame-length mismatch included.
