@@ -79,12 +79,13 @@ Reset of one domain alone
        isolation request falls. This reset is meant to be asserted only
        together with the tiles' own resets. After it, a controller raises no
        request until every acknowledge has fallen, asks for no tile reset of a
-       tile that its power controller is already reconnecting, refuses a test
-       request that is still up from before the reset until the slice has
-       dropped it, and answers a capture request made without the permit with a
-       capture error at once. A stream test cut this way therefore ends with
-       the refused and fail flags of its core set, and its sequencer returns
-       zero out words until a layout turns the core off.
+       tile that its power controller is already reconnecting, and answers a
+       capture request made without the permit with a capture error at once.
+       A core slice whose stream test had the permit and loses it while the
+       core is still active ends that test with an error: its fail flag is set,
+       no further shift or capture reaches the tile, and its sequencer returns
+       zero out words until a layout turns the core off. A core that was only
+       joining is isolated again and granted as usual.
    * - ``presetn_i`` alone
      - The APB front end returns to idle with ``pready_o`` low. If a request
        was outstanding across the crossing, the bus side sees it fall and ends

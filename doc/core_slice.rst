@@ -479,3 +479,16 @@ Assertions
 
 The checks of ownership, the LBIST run and the MISR are listed in the Logic
 BIST document, and those of the log in the Diagnosis document.
+
+Loss of the permit
+------------------
+
+A stream test that has had the permit and loses it while the core is still
+active in the node's active set ran on a tile that the tile controller may
+have reset, as after that controller's own reset. The slice then ends the
+test as after a capture timeout: the sticky fail flag is set, the sequencer
+enters its error state, raises no scan enable, shift or capture again, and
+returns a zero out word for every shift word until the end marker of a layout
+that turns the core off. A core that is joining and has not had the permit is
+not affected, and an LBIST run that loses the permit ends at its next capture,
+which the controller answers with an error.

@@ -209,3 +209,19 @@ Meeting points
    * - layout sets of a node
      - two CONFIG packets before a DATA packet
      - the later accepted packet's set is pending
+   * - owner of a core slice
+     - an LBIST start pulse and a stream claim in the same cycle
+     - the stream owns the core, the start is refused and ``LBIST_REFUSED``
+       is set
+   * - LBIST run registers of a core
+     - a write and a change of the core's owner
+     - decided by the owner register in the cycle the write is performed. A
+       write in the cycle the stream claims an idle core is performed. A write
+       performed in the cycle after a ``START`` write, before the owner
+       register has changed, is refused.
+   * - ``CORE_STATUS`` bits 5:1 and 11
+     - a write of one and a new event in the same cycle
+     - the bit stays set
+   * - diagnosis log of a core
+     - a ``DIAG_CTRL`` clear and a failing shift cycle in the same cycle
+     - the failing cycle is kept as entry 0 with a count of 1

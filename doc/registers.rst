@@ -11,7 +11,9 @@ Register map
 ------------
 
 The global registers start at ``0x000``. Each core ``c`` (0 to ``NumCores`` - 1)
-has a window of ``0x100`` bytes at ``0x400 + 0x100 * c``.
+has a window of ``0x100`` bytes at ``0x400 + 0x100 * c``. In the table below,
+``n`` numbers the diagnosis entries (0 to 3) and ``k`` the LBIST mask words (0
+to 7).
 
 .. list-table:: Register map
    :header-rows: 1
@@ -34,7 +36,7 @@ has a window of ``0x100`` bytes at ``0x400 + 0x100 * c``.
      - ``0x00000002``
    * - ``0x00C``
      - ``ERR``
-     - W1C, bit 7 RO
+     - W1C, bits 9:7 RO
      - ``0x00000000``
    * - ``0x010``
      - ``IRQ_EN``
@@ -60,11 +62,63 @@ has a window of ``0x100`` bytes at ``0x400 + 0x100 * c``.
      - ``CORE_SETTLE(c)``
      - RW
      - ``0x00000002``
+   * - ``0x408 + 0x100 * c``
+     - ``LBIST_CTRL(c)``
+     - W
+     - ``0x00000000``
+   * - ``0x40C + 0x100 * c``
+     - ``LBIST_PATTERNS(c)``
+     - RW, idle core only
+     - ``0x00000000``
+   * - ``0x410 + 0x100 * c``
+     - ``LBIST_SEED_LO(c)``
+     - RW, idle core only
+     - ``0x00000000``
+   * - ``0x414 + 0x100 * c``
+     - ``LBIST_SEED_HI(c)``
+     - RW, idle core only
+     - ``0x00000000``
+   * - ``0x418 + 0x100 * c``
+     - ``LBIST_EXPECTED_LO(c)``
+     - RW, idle core only
+     - ``0x00000000``
+   * - ``0x41C + 0x100 * c``
+     - ``LBIST_EXPECTED_HI(c)``
+     - RW, idle core only
+     - ``0x00000000``
+   * - ``0x420 + 0x100 * c``
+     - ``LBIST_SIGNATURE_LO(c)``
+     - RO
+     - ``0x00000000``
+   * - ``0x424 + 0x100 * c``
+     - ``LBIST_SIGNATURE_HI(c)``
+     - RO
+     - ``0x00000000``
+   * - ``0x428 + 0x100 * c``
+     - ``DIAG_CTRL(c)``
+     - W
+     - ``0x00000000``
+   * - ``0x42C + 0x100 * c``
+     - ``DIAG_COUNT(c)``
+     - RO
+     - ``0x00000000``
+   * - ``0x430 + 0x100 * c + 8 * n``
+     - ``DIAG_ENTRY_A(c, n)``
+     - RO
+     - ``0x00000000``
+   * - ``0x434 + 0x100 * c + 8 * n``
+     - ``DIAG_ENTRY_B(c, n)``
+     - RO
+     - ``0x00000000``
+   * - ``0x460 + 0x100 * c + 4 * k``
+     - ``LBIST_MASK(c, k)``
+     - RW, idle core only
+     - ``0xFFFFFFFF``
 
 Every other address is unmapped. This includes unaligned addresses, every
-offset in the global area from ``0x020`` to ``0x3FC``, every offset of a core
-window other than ``0x00`` and ``0x04``, and every window with ``c`` equal to
-or above ``NumCores``. Reserved bits read as zero and writes to them are
+offset in the global area from ``0x020`` to ``0x3FC``, the offsets ``0x50`` to
+``0x5C`` and ``0x80`` to ``0xFC`` of a core window, and every window with ``c``
+equal to or above ``NumCores``. Reserved bits read as zero and writes to them are
 ignored. A write to a read-only register is ignored and completes without an
 error.
 
@@ -140,12 +194,18 @@ describes.
      - node verdicts differ
    * - 7
      - ``CORE``
-     - read-only OR of bits 3:1 of every ``CORE_STATUS(c)``
+     - read-only OR of bits 4:1 of every ``CORE_STATUS(c)``
+   * - 8
+     - ``LBIST_DONE``
+     - read-only OR of bit 5 (``LBIST_DONE``) of every ``CORE_STATUS(c)``
+   * - 9
+     - ``LBIST_REFUSED``
+     - read-only OR of bit 4 (``LBIST_REFUSED``) of every ``CORE_STATUS(c)``
 
 Bits 6:0 are sticky. Each is set by a one-cycle event from the stream and is
 cleared by writing 1 to it. When an event and a clearing write meet in the
-same cycle the bit stays set, so no event is lost. Bit 7 follows the per-core
-error bits one cycle later and is cleared only by clearing those.
+same cycle the bit stays set, so no event is lost. Bits 9:7 follow the
+per-core bits one cycle later and are cleared only by clearing those.
 
 .. list-table:: ``IRQ_EN``
    :header-rows: 1
@@ -153,13 +213,14 @@ error bits one cycle later and is cleared only by clearing those.
    * - Bits
      - Field
      - Meaning
-   * - 7:0
+   * - 9:0
      - ``ENABLE``
      - one enable per bit of ``ERR``
 
-``irq_o`` is the registered OR of ``ERR[7:0]`` ANDed with ``IRQ_EN[7:0]``. It
-rises one cycle after an enabled bit is set (two cycles for bit 7) and falls
-one cycle after the last enabled bit is cleared.
+``irq_o`` is the registered OR of ``ERR[9:0]`` ANDed with ``IRQ_EN[9:0]``. It
+rises one cycle after an enabled bit is set (two cycles for bits 9:7) and
+falls one cycle after the last enabled bit is cleared (two cycles for bits
+9:7). Enabling bit 8 gives an interrupt at the end of every LBIST run.
 
 .. list-table:: ``STALE_CNT`` and ``CRC_CNT``
    :header-rows: 1
@@ -197,6 +258,10 @@ clear, so the counter then reads 1.
 Core registers
 --------------
 
+Each core window holds the core's status, its LBIST run inputs and result,
+and its diagnosis log. The run inputs go to the core slice as they are, and the
+slice reads them from the start of a run to its end (see Logic BIST, Run).
+
 .. list-table:: ``CORE_STATUS(c)``
    :header-rows: 1
 
@@ -222,13 +287,41 @@ Core registers
      - W1C
      - a handshake of the restore sequence timed out and the tile was left
        isolated
+   * - 4
+     - ``LBIST_REFUSED``
+     - W1C
+     - an LBIST start was refused because the stream owns the core
+   * - 5
+     - ``LBIST_DONE``
+     - W1C
+     - an LBIST run has ended (passed, failed or refused by the tile
+       controller)
+   * - 6
+     - ``LBIST_PASS``
+     - RO
+     - result of the last run, cleared by the next accepted start
+   * - 7
+     - ``LBIST_BUSY``
+     - RO
+     - an LBIST run is in progress
    * - 8
      - ``GRANTED``
      - RO
      - the tile controller currently grants the test permit
+   * - 10:9
+     - ``OWNER``
+     - RO
+     - owner of the core slice: 0 idle, 1 stream, 2 LBIST
+   * - 11
+     - ``WRITE_REFUSED``
+     - W1C
+     - a write to this window was refused because the core was not idle
 
-Bits 3:1 are set by one-cycle error events from the core's tile controller.
-An event and a clearing write in the same cycle leave the bit set.
+Bits 3:1 are set by one-cycle error events from the core's tile controller,
+bits 4 and 5 by the slice's ``lbist_refused_o`` and ``lbist_done_o`` pulses,
+and bit 11 by a refused write. An event and a clearing write in the same
+cycle leave the bit set. Bits 6, 7, 8 and 10:9 are live copies of the slice
+and the tile controller.
 
 .. list-table:: ``CORE_SETTLE(c)``
    :header-rows: 1
@@ -240,6 +333,83 @@ An event and a clearing write in the same cycle leave the bit set.
      - ``CYCLES``
      - scan-enable settle time in bus cycles, used by the core's sequencer
        and tile controller
+
+.. list-table:: LBIST registers
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Meaning
+   * - ``LBIST_CTRL(c)``
+     - 0
+     - ``START``. Writing 1 sends the slice a one-cycle start pulse two cycles
+       after the access is taken. Reads as 0.
+   * - ``LBIST_PATTERNS(c)``
+     - 15:0
+     - number of captures ``P`` of a run
+   * - ``LBIST_SEED_LO(c)``, ``LBIST_SEED_HI(c)``
+     - 31:0, 15:0
+     - ring seed bits 31:0 and 47:32
+   * - ``LBIST_EXPECTED_LO(c)``, ``LBIST_EXPECTED_HI(c)``
+     - 31:0, 31:0
+     - expected signature bits 31:0 and 63:32
+   * - ``LBIST_SIGNATURE_LO(c)``, ``LBIST_SIGNATURE_HI(c)``
+     - 31:0, 31:0
+     - the MISR, bits 31:0 and 63:32, live
+   * - ``LBIST_MASK(c, k)``
+     - 31:0
+     - bit ``i`` lets chain ``32 * k + i`` through to the compactor during a
+       run (1 observed, 0 masked)
+
+A run is started by writing the run inputs, then 1 to ``START``. Software
+then waits for ``LBIST_DONE`` (or its interrupt) and reads ``LBIST_PASS`` and
+the signature. A start while the stream owns the core is refused by the slice
+and sets ``LBIST_REFUSED``. A start while a run is in progress has no effect.
+
+.. list-table:: Diagnosis registers
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Meaning
+   * - ``DIAG_CTRL(c)``
+     - 0
+     - ``CLEAR``. Writing 1 sends the slice a one-cycle clear of the log and
+       count two cycles after the access is taken. Reads as 0.
+   * - ``DIAG_COUNT(c)``
+     - 15:0
+     - failing shift cycles, saturating at ``0xFFFF``
+   * -
+     - 18:16
+     - filled log entries, 0 to 4
+   * - ``DIAG_ENTRY_A(c, n)``
+     - 15:0
+     - pattern number of entry ``n``
+   * -
+     - 20:16
+     - shift index of entry ``n``
+   * - ``DIAG_ENTRY_B(c, n)``
+     - 7:0
+     - compacted bits of entry ``n``
+   * -
+     - 15:8
+     - mismatch bits of entry ``n``
+
+The diagnosis registers show the slice's log as it is (see Diagnosis, Log and
+count). An entry that is not filled reads zero.
+
+Ownership rule
+~~~~~~~~~~~~~~
+
+``LBIST_PATTERNS``, ``LBIST_SEED_LO``, ``LBIST_SEED_HI``,
+``LBIST_EXPECTED_LO``, ``LBIST_EXPECTED_HI`` and ``LBIST_MASK(k)`` can be
+written only while the core is idle. A write to one of them is refused when,
+in the cycle it is performed, the core's owner is stream or LBIST or a start
+pulse written earlier is still on its way to the slice. A refused write is
+not performed, ends with an error and sets ``WRITE_REFUSED``. The run inputs
+therefore cannot change between an accepted start and the end of the run.
+Reads, ``CORE_STATUS``, ``CORE_SETTLE``, ``LBIST_CTRL`` and ``DIAG_CTRL`` are
+never refused for ownership.
 
 Access rules
 ------------
@@ -254,12 +424,14 @@ every access it takes exactly once, in the order the accesses were taken.
      - Outcome
    * - read of a mapped register
      - data, no error
-   * - write of a RW or W1C register
+   * - write of a RW, W or W1C register
      - performed, no error
    * - write of a RO register
      - ignored, no error
    * - write of 3 to ``WIDTH[1:0]``
      - not performed, error
+   * - write of an LBIST run register of a core that is not idle
+     - not performed, error, ``WRITE_REFUSED`` set
    * - read or write of an unmapped address
      - not performed, error, read data zero
    * - any access while the bus domain is in reset, or cut by a bus reset
@@ -357,6 +529,10 @@ Reset rules
    * - ``tile_ctl_rst_ni`` alone
      - no effect on the registers. The ``GRANTED`` bits fall with the
        permits.
+
+The bus reset also ends every LBIST run without a done pulse, returns every
+owner to idle and empties every diagnosis log, so the whole register map
+reads its reset values afterwards.
 
 Both ``rst_ni`` and ``presetn_i`` must be asserted at power-up. A transfer
 started in the first cycle after ``presetn_i`` alone is released waits until

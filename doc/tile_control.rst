@@ -226,10 +226,9 @@ controller asks for no tile reset, because the tiles' own resets are asserted
 with this one. A test request is taken only after every acknowledge has
 fallen, so a stale acknowledge can never grant a permit.
 
-A test request that is still up when the controller leaves its reset belongs
-to a test that went on in the slice while the tile was reset with the
-controller. The controller refuses it (``refuse_o`` and the refused error) and
-takes no new test until the slice has dropped its request once. A capture
-request made while the permit is not granted is answered at once with
-``capture_err_o``, so the slice ends the test with an error instead of
-waiting.
+A test request that is still up when the controller leaves its reset is
+served again from the drain step. The core slice, not the controller, knows
+whether its test had already run on the tile: a slice that loses the permit
+while its stream test is active ends that test with an error (see the core
+slice section). A capture request made while the permit is not granted is
+answered at once with ``capture_err_o``, so the slice does not wait.

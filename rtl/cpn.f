@@ -45,6 +45,7 @@ rtl/tile/cpn_tile_ctl.sv
 // registers
 rtl/regs/cpn_apb_if.sv
 rtl/regs/cpn_reg_arb.sv
+rtl/regs/cpn_reg_core.sv
 rtl/regs/cpn_regs.sv
 
 // tap

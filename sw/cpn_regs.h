@@ -13,8 +13,25 @@
 
 #define CPN_CORE_BASE               0x400u
 #define CPN_CORE_STRIDE             0x100u
-#define CPN_CORE_STATUS(c)          (CPN_CORE_BASE + CPN_CORE_STRIDE * (unsigned)(c) + 0x00u)
-#define CPN_CORE_SETTLE(c)          (CPN_CORE_BASE + CPN_CORE_STRIDE * (unsigned)(c) + 0x04u)
+#define CPN_CORE_REG(c, off)        (CPN_CORE_BASE + CPN_CORE_STRIDE * (unsigned)(c) + (off))
+#define CPN_CORE_STATUS(c)          CPN_CORE_REG(c, 0x00u)
+#define CPN_CORE_SETTLE(c)          CPN_CORE_REG(c, 0x04u)
+#define CPN_LBIST_CTRL(c)           CPN_CORE_REG(c, 0x08u)
+#define CPN_LBIST_PATTERNS(c)       CPN_CORE_REG(c, 0x0Cu)
+#define CPN_LBIST_SEED_LO(c)        CPN_CORE_REG(c, 0x10u)
+#define CPN_LBIST_SEED_HI(c)        CPN_CORE_REG(c, 0x14u)
+#define CPN_LBIST_EXPECTED_LO(c)    CPN_CORE_REG(c, 0x18u)
+#define CPN_LBIST_EXPECTED_HI(c)    CPN_CORE_REG(c, 0x1Cu)
+#define CPN_LBIST_SIGNATURE_LO(c)   CPN_CORE_REG(c, 0x20u)
+#define CPN_LBIST_SIGNATURE_HI(c)   CPN_CORE_REG(c, 0x24u)
+#define CPN_DIAG_CTRL(c)            CPN_CORE_REG(c, 0x28u)
+#define CPN_DIAG_COUNT(c)           CPN_CORE_REG(c, 0x2Cu)
+#define CPN_DIAG_ENTRY_A(c, n)      CPN_CORE_REG(c, 0x30u + 8u * (unsigned)(n))
+#define CPN_DIAG_ENTRY_B(c, n)      CPN_CORE_REG(c, 0x34u + 8u * (unsigned)(n))
+#define CPN_LBIST_MASK(c, k)        CPN_CORE_REG(c, 0x60u + 4u * (unsigned)(k))
+
+#define CPN_DIAG_ENTRIES            4u
+#define CPN_LBIST_MASK_WORDS        8u
 
 /* ID */
 #define CPN_ID_CODE_SHIFT           16u
@@ -45,8 +62,10 @@
 #define CPN_ERR_LAYOUT_MISMATCH     0x00000020u
 #define CPN_ERR_DISAGREE            0x00000040u
 #define CPN_ERR_CORE                0x00000080u
+#define CPN_ERR_LBIST_DONE          0x00000100u
+#define CPN_ERR_LBIST_REFUSED       0x00000200u
 #define CPN_ERR_W1C_MASK            0x0000007Fu
-#define CPN_IRQ_EN_MASK             0x000000FFu
+#define CPN_IRQ_EN_MASK             0x000003FFu
 
 /* STALE_CNT and CRC_CNT */
 #define CPN_COUNT_MASK              0x0000FFFFu
@@ -65,10 +84,43 @@
 #define CPN_CORE_STATUS_OCC_TIMEOUT 0x00000004u
 #define CPN_CORE_STATUS_RESTORE_TIMEOUT 0x00000008u
 #define CPN_CORE_STATUS_ERR_MASK    0x0000000Eu
+#define CPN_CORE_STATUS_LBIST_REFUSED 0x00000010u
+#define CPN_CORE_STATUS_LBIST_DONE  0x00000020u
+#define CPN_CORE_STATUS_LBIST_PASS  0x00000040u
+#define CPN_CORE_STATUS_LBIST_BUSY  0x00000080u
 #define CPN_CORE_STATUS_GRANTED     0x00000100u
+#define CPN_CORE_STATUS_OWNER_SHIFT 9u
+#define CPN_CORE_STATUS_OWNER_MASK  0x00000600u
+#define CPN_CORE_STATUS_WRITE_REFUSED 0x00000800u
+#define CPN_CORE_STATUS_W1C_MASK    0x0000083Eu
+#define CPN_OWNER_IDLE              0u
+#define CPN_OWNER_STREAM            1u
+#define CPN_OWNER_LBIST             2u
 
 /* CORE_SETTLE(c) */
 #define CPN_CORE_SETTLE_MASK        0x0000000Fu
 #define CPN_CORE_SETTLE_RESET       2u
+
+/* LBIST_CTRL(c) and DIAG_CTRL(c) */
+#define CPN_LBIST_CTRL_START        0x00000001u
+#define CPN_DIAG_CTRL_CLEAR         0x00000001u
+
+/* LBIST run registers */
+#define CPN_LBIST_PATTERNS_MASK     0x0000FFFFu
+#define CPN_LBIST_SEED_HI_MASK      0x0000FFFFu
+#define CPN_LBIST_MASK_RESET        0xFFFFFFFFu
+
+/* DIAG_COUNT(c) */
+#define CPN_DIAG_COUNT_FAILS_MASK   0x0000FFFFu
+#define CPN_DIAG_COUNT_ENTRIES_SHIFT 16u
+#define CPN_DIAG_COUNT_ENTRIES_MASK 0x00070000u
+
+/* DIAG_ENTRY_A(c, n) and DIAG_ENTRY_B(c, n) */
+#define CPN_DIAG_ENTRY_A_PATTERN_MASK 0x0000FFFFu
+#define CPN_DIAG_ENTRY_A_SHIFT_SHIFT 16u
+#define CPN_DIAG_ENTRY_A_SHIFT_MASK 0x001F0000u
+#define CPN_DIAG_ENTRY_B_COMPACTED_MASK 0x000000FFu
+#define CPN_DIAG_ENTRY_B_MISMATCH_SHIFT 8u
+#define CPN_DIAG_ENTRY_B_MISMATCH_MASK 0x0000FF00u
 
 #endif

@@ -75,6 +75,8 @@ module cpn_core_slice
   logic                        node_resp_valid;
   logic                        node_resp_ready;
   logic                        node_grant;
+  logic                        test_running_q;
+  logic                        grant_lost_q;
   logic                        node_refuse;
   logic                        node_idle;
 
@@ -216,6 +218,7 @@ module cpn_core_slice
       .scan_allow_i   (scan_allow_i),
       .capture_done_i (capture_done_i),
       .capture_err_i  (capture_err_i),
+      .abort_i        (grant_lost_q),
       .capture_req_o  (capture_req_o),
       .scan_active_o  (scan_active_o),
       .scan_en_o      (scan_en_o),
@@ -293,7 +296,7 @@ module cpn_core_slice
       .result_fail_o     (result_fail),
       .compacted_o       (compacted),
       .mismatch_o        (mismatch),
-      .fail_set_i        (refused_q),
+      .fail_set_i        (refused_q || grant_lost_q),
       .fail_clear_i      (fail_clear_i),
       .fail_o            (fail_o)
   );
@@ -341,6 +344,23 @@ module cpn_core_slice
       refused_q <= 1'b0;
     end else begin
       refused_q <= node_refuse && names_core;
+    end
+  end
+
+  // A stream test that has had the permit and loses it while the core is
+  // still active ran on a tile that the tile controller may have reset, as
+  // after that controller's own reset. The test ends with an error and the
+  // fail flag, and the sequencer returns zero out words until the layout
+  // turns the core off.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_running_q <= 1'b0;
+      grant_lost_q <= 1'b0;
+    end else begin
+      test_running_q <= active_o.valid && (active_o.mode != ModeOff) &&
+          (test_running_q || node_grant);
+      grant_lost_q <= test_running_q && active_o.valid && (active_o.mode != ModeOff) &&
+          !node_grant;
     end
   end
 

@@ -28,6 +28,7 @@ module cpn_seq
     input  logic scan_allow_i,
     input  logic capture_done_i,
     input  logic capture_err_i,
+    input  logic abort_i,
     output logic capture_req_o,
     output logic scan_active_o,
 
@@ -203,7 +204,9 @@ module cpn_seq
       StIdle: begin
         // An lbist run has no mask or init word to raise scan enable, so its
         // first shift word does that itself while it waits.
-        if (take || (lbist_i && word_valid_i && !is_marker)) begin
+        if (abort_i && !lbist_i) begin
+          state_d = StError;
+        end else if (take || (lbist_i && word_valid_i && !is_marker)) begin
           state_d = StRise;
           wait_d  = rise_wait;
         end
@@ -211,6 +214,8 @@ module cpn_seq
       StRise, StShift: begin
         if (marker_fire) begin
           state_d = StIdle;
+        end else if (abort_i && !lbist_i) begin
+          state_d = StError;
         end else if (shift_fire && last_shift && lbist_i && lbist_final_i) begin
           state_d = StIdle;
         end else if (shift_fire && last_shift) begin
@@ -225,7 +230,9 @@ module cpn_seq
         end
       end
       StFall: begin
-        if (wait_q == '0) begin
+        if (abort_i && !lbist_i) begin
+          state_d = StError;
+        end else if (wait_q == '0) begin
           state_d = StCapture;
         end else begin
           wait_d = wait_q - 1'b1;

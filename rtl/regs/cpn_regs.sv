@@ -39,10 +39,32 @@ module cpn_regs
     input  core_err_t [NumCores-1:0]              core_err_i,
     input  logic      [NumCores-1:0]              grant_i,
 
+    // lbist and diagnosis
+    output logic        [NumCores-1:0]                   lbist_start_o,
+    output logic        [NumCores-1:0][       RingW-1:0] lbist_seed_o,
+    output logic        [NumCores-1:0][ LbistCountW-1:0] lbist_patterns_o,
+    output logic        [NumCores-1:0][       MisrW-1:0] lbist_expected_o,
+    output logic        [NumCores-1:0][   NumChains-1:0] lbist_mask_o,
+    input  owner_e      [NumCores-1:0]                   owner_i,
+    input  logic        [NumCores-1:0]                   lbist_refused_i,
+    input  logic        [NumCores-1:0]                   lbist_busy_i,
+    input  logic        [NumCores-1:0]                   lbist_done_i,
+    input  logic        [NumCores-1:0]                   lbist_pass_i,
+    input  logic        [NumCores-1:0][       MisrW-1:0] lbist_signature_i,
+    input  diag_entry_t [NumCores-1:0][ DiagEntries-1:0] diag_i,
+    input  logic        [NumCores-1:0][DiagEntriesW-1:0] diag_entries_i,
+    input  logic        [NumCores-1:0][  DiagCountW-1:0] diag_fail_count_i,
+    output logic        [NumCores-1:0]                   diag_clear_o,
+
     output logic irq_o
 );
 
   localparam logic [CoreIndexW-1:0] FirstCoreWindow = CoreWindowBase[RegAddrW-1:CoreWindowShift];
+  localparam int unsigned OffsetW = CoreWindowShift;
+  localparam logic [OffsetW-1:0] DiagEntryEnd = OffsetW'(OffsetDiagEntry +
+                                                         DiagEntries * DiagEntryStride);
+  localparam logic [OffsetW-1:0] LbistMaskEnd = OffsetW'(OffsetLbistMask +
+                                                         LbistMaskWords * LbistMaskStride);
 
   typedef struct packed {
     logic                  valid;
@@ -50,6 +72,7 @@ module cpn_regs
     logic                  write;
     reg_sel_e              sel;
     logic [CoreIndexW-1:0] core;
+    logic [NodeIdW-1:0]    index;
     logic [WordW-1:0]      wdata;
   } decoded_t;
 
@@ -81,9 +104,17 @@ module cpn_regs
   decoded_t                  dec_q;
   logic     [CoreIndexW-1:0] window;
   logic     [CoreIndexW-1:0] core_index;
+  logic     [   OffsetW-1:0] offset;
+  logic     [   OffsetW-1:0] entry_offset;
+  logic     [   OffsetW-1:0] mask_offset;
+  logic                      aligned;
 
   assign window = arb_req.addr[RegAddrW-1:CoreWindowShift];
   assign core_index = window - FirstCoreWindow;
+  assign offset = arb_req.addr[OffsetW-1:0];
+  assign entry_offset = offset - OffsetDiagEntry;
+  assign mask_offset = offset - OffsetLbistMask;
+  assign aligned = (offset[1:0] == 2'b00);
 
   always_comb begin
     dec_d.valid = arb_valid;
@@ -91,6 +122,7 @@ module cpn_regs
     dec_d.write = arb_req.write;
     dec_d.wdata = arb_req.wdata;
     dec_d.core  = core_index;
+    dec_d.index = '0;
     dec_d.sel   = SelNone;
     if (window < FirstCoreWindow) begin
       unique case (arb_req.addr)
@@ -105,10 +137,28 @@ module cpn_regs
         default:        dec_d.sel = SelNone;
       endcase
     end else if (32'(core_index) < NumCores) begin
-      unique case (arb_req.addr[CoreWindowShift-1:0])
-        OffsetCoreStatus: dec_d.sel = SelCoreStatus;
-        OffsetCoreSettle: dec_d.sel = SelCoreSettle;
-        default:          dec_d.sel = SelNone;
+      unique case (offset)
+        OffsetCoreStatus:       dec_d.sel = SelCoreStatus;
+        OffsetCoreSettle:       dec_d.sel = SelCoreSettle;
+        OffsetLbistCtrl:        dec_d.sel = SelLbistCtrl;
+        OffsetLbistPatterns:    dec_d.sel = SelLbistPatterns;
+        OffsetLbistSeedLo:      dec_d.sel = SelLbistSeedLo;
+        OffsetLbistSeedHi:      dec_d.sel = SelLbistSeedHi;
+        OffsetLbistExpectedLo:  dec_d.sel = SelLbistExpectedLo;
+        OffsetLbistExpectedHi:  dec_d.sel = SelLbistExpectedHi;
+        OffsetLbistSignatureLo: dec_d.sel = SelLbistSignatureLo;
+        OffsetLbistSignatureHi: dec_d.sel = SelLbistSignatureHi;
+        OffsetDiagCtrl:         dec_d.sel = SelDiagCtrl;
+        OffsetDiagCount:        dec_d.sel = SelDiagCount;
+        default: begin
+          if (aligned && offset >= OffsetDiagEntry && offset < DiagEntryEnd) begin
+            dec_d.sel   = entry_offset[DiagEntryShift-1] ? SelDiagEntryB : SelDiagEntryA;
+            dec_d.index = NodeIdW'(entry_offset >> DiagEntryShift);
+          end else if (aligned && offset >= OffsetLbistMask && offset < LbistMaskEnd) begin
+            dec_d.sel   = SelLbistMask;
+            dec_d.index = NodeIdW'(mask_offset >> $clog2(LbistMaskStride));
+          end
+        end
       endcase
     end
   end
@@ -122,68 +172,74 @@ module cpn_regs
   end
 
   // state
-  width_e                                 width_q;
-  logic      [ErrEventW-1:0]              err_q;
-  logic                                   summary_q;
-  logic      [     ErrW-1:0]              irq_en_q;
-  logic      [ CounterW-1:0]              stale_count_q;
-  logic      [ CounterW-1:0]              crc_count_q;
-  logic      [ NumCores-1:0][SettleW-1:0] settle_q;
-  core_err_t [ NumCores-1:0]              core_err_q;
-  logic      [ NumCores-1:0]              fail_clear_q;
-  logic                                   irq_q;
+  width_e                            width_q;
+  logic   [ErrEventW-1:0]            err_q;
+  logic                              summary_q;
+  logic                              lbist_done_summary_q;
+  logic                              lbist_refused_summary_q;
+  logic   [     ErrW-1:0]            irq_en_q;
+  logic   [ CounterW-1:0]            stale_count_q;
+  logic   [ CounterW-1:0]            crc_count_q;
+  logic                              irq_q;
 
   // read, check and write
-  logic                                   refused;
-  logic                                   access_err;
-  logic                                   perform;
-  logic      [    WordW-1:0]              rdata;
-  logic      [    WordW-1:0]              core_word;
-  logic      [ErrEventW-1:0]              evt_bits;
-  logic                                   counter_clear;
-  logic      [     ErrW-1:0]              err_word;
+  logic                              width_refused;
+  logic                              core_locked;
+  logic                              core_refused;
+  logic                              refused;
+  logic                              access_err;
+  logic                              perform;
+  logic   [    WordW-1:0]            rdata;
+  logic   [    WordW-1:0]            core_word;
+  logic   [ErrEventW-1:0]            evt_bits;
+  logic                              counter_clear;
+  logic   [     ErrW-1:0]            err_word;
+  logic   [ NumCores-1:0]            core_hit;
+  logic   [ NumCores-1:0]            core_locked_each;
+  logic   [ NumCores-1:0]            core_error;
+  logic   [ NumCores-1:0]            core_lbist_done;
+  logic   [ NumCores-1:0]            core_lbist_refused;
+  logic   [ NumCores-1:0][WordW-1:0] core_rdata;
 
-  assign refused = dec_q.write && (dec_q.sel == SelWidth) && (dec_q.wdata[$bits(
+  for (genvar c = 0; c < NumCores; c++) begin : g_hit
+    assign core_hit[c] = core_window(dec_q.sel) && (dec_q.core == CoreIndexW'(c));
+  end
+
+  assign width_refused = dec_q.write && (dec_q.sel == SelWidth) && (dec_q.wdata[$bits(
       width_e
   )-1:0] == WidthRsvd);
+  assign core_locked = |(core_hit & core_locked_each);
+  assign core_refused = dec_q.write && core_guarded(dec_q.sel) && core_locked;
+  assign refused = width_refused | core_refused;
   assign access_err = (dec_q.sel == SelNone) | refused;
   assign perform = dec_q.valid & dec_q.write & ~access_err;
   assign evt_bits = evt_i;
-  assign err_word = {summary_q, err_q};
+  assign err_word = {lbist_refused_summary_q, lbist_done_summary_q, summary_q, err_q};
   assign counter_clear = perform & (dec_q.sel == SelCtrl) & dec_q.wdata[CtrlCounterClearBit];
 
   always_comb begin
     core_word = '0;
     for (int unsigned c = 0; c < NumCores; c++) begin
-      if (dec_q.core == CoreIndexW'(c)) begin
-        if (dec_q.sel == SelCoreSettle) begin
-          core_word[SettleW-1:0] = settle_q[c];
-        end else begin
-          core_word[StatusFailBit] = core_fail_i[c];
-          core_word[StatusErrLsb+:CoreErrW] = core_err_q[c];
-          core_word[StatusGrantBit] = grant_i[c];
-        end
-      end
+      core_word |= core_hit[c] ? core_rdata[c] : '0;
     end
   end
 
   always_comb begin
     rdata = '0;
     unique case (dec_q.sel)
-      SelId:                        rdata = {IdCode, IdVersion, 8'(NumCores)};
-      SelWidth:                     rdata[$bits(width_e)-1:0] = width_q;
-      SelErr:                       rdata[ErrW-1:0] = err_word;
-      SelIrqEn:                     rdata[ErrW-1:0] = irq_en_q;
-      SelStaleCnt:                  rdata[CounterW-1:0] = stale_count_q;
-      SelCrcCnt:                    rdata[CounterW-1:0] = crc_count_q;
+      SelId:       rdata = {IdCode, IdVersion, IdCoresW'(NumCores)};
+      SelWidth:    rdata[$bits(width_e)-1:0] = width_q;
+      SelErr:      rdata[ErrW-1:0] = err_word;
+      SelIrqEn:    rdata[ErrW-1:0] = irq_en_q;
+      SelStaleCnt: rdata[CounterW-1:0] = stale_count_q;
+      SelCrcCnt:   rdata[CounterW-1:0] = crc_count_q;
       SelEpoch: begin
-        rdata[EpochW-1:0] = active_i.epoch;
-        rdata[4] = active_i.valid;
-        rdata[8+:EpochW] = pending_i.epoch;
-        rdata[12] = pending_i.valid;
+        rdata[EpochActiveLsb+:EpochW] = active_i.epoch;
+        rdata[EpochActiveValidBit] = active_i.valid;
+        rdata[EpochPendingLsb+:EpochW] = pending_i.epoch;
+        rdata[EpochPendingValidBit] = pending_i.valid;
       end
-      SelCoreStatus, SelCoreSettle: rdata = core_word;
-      default:                      rdata = '0;
+      default:     rdata = core_word;
     endcase
   end
 
@@ -226,15 +282,15 @@ module cpn_regs
   end
 
   // sticky errors, an event wins over a clearing write
+  logic [ErrEventW-1:0] err_clear;
+
+  assign err_clear = (perform && (dec_q.sel == SelErr)) ? dec_q.wdata[ErrEventW-1:0] : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      if (perform && (dec_q.sel == SelErr)) begin
-        err_q <= (err_q & ~dec_q.wdata[ErrEventW-1:0]) | evt_bits;
-      end else begin
-        err_q <= err_q | evt_bits;
-      end
+      err_q <= (err_q & ~err_clear) | evt_bits;
     end
   end
 
@@ -258,54 +314,70 @@ module cpn_regs
     end
   end
 
-  // per-core registers
+  // core windows
   for (genvar c = 0; c < NumCores; c++) begin : g_core
-    logic hit;
-
-    assign hit = perform && (dec_q.core == CoreIndexW'(c));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        settle_q[c] <= SettleW'(DefaultSettle);
-        core_err_q[c] <= '0;
-        fail_clear_q[c] <= 1'b0;
-      end else begin
-        fail_clear_q[c] <= hit && (dec_q.sel == SelCoreStatus) && dec_q.wdata[StatusFailBit];
-        if (hit && (dec_q.sel == SelCoreSettle)) begin
-          settle_q[c] <= dec_q.wdata[SettleW-1:0];
-        end
-        if (hit && (dec_q.sel == SelCoreStatus)) begin
-          core_err_q[c] <= (core_err_q[c] & ~dec_q.wdata[StatusErrLsb+:CoreErrW]) | core_err_i[c];
-        end else begin
-          core_err_q[c] <= core_err_q[c] | core_err_i[c];
-        end
-      end
-    end
+    cpn_reg_core u_core (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .sel_i            (dec_q.sel),
+        .index_i          (dec_q.index),
+        .write_i          (perform && core_hit[c]),
+        .wdata_i          (dec_q.wdata),
+        .refused_i        (dec_q.valid && core_refused && core_hit[c]),
+        .rdata_o          (core_rdata[c]),
+        .locked_o         (core_locked_each[c]),
+        .error_o          (core_error[c]),
+        .lbist_done_o     (core_lbist_done[c]),
+        .lbist_refused_o  (core_lbist_refused[c]),
+        .settle_o         (settle_o[c]),
+        .fail_i           (core_fail_i[c]),
+        .fail_clear_o     (fail_clear_o[c]),
+        .err_i            (core_err_i[c]),
+        .grant_i          (grant_i[c]),
+        .lbist_start_o    (lbist_start_o[c]),
+        .lbist_seed_o     (lbist_seed_o[c]),
+        .lbist_patterns_o (lbist_patterns_o[c]),
+        .lbist_expected_o (lbist_expected_o[c]),
+        .lbist_mask_o     (lbist_mask_o[c]),
+        .owner_i          (owner_i[c]),
+        .lbist_refused_i  (lbist_refused_i[c]),
+        .lbist_busy_i     (lbist_busy_i[c]),
+        .lbist_done_i     (lbist_done_i[c]),
+        .lbist_pass_i     (lbist_pass_i[c]),
+        .lbist_signature_i(lbist_signature_i[c]),
+        .diag_i           (diag_i[c]),
+        .diag_entries_i   (diag_entries_i[c]),
+        .diag_fail_count_i(diag_fail_count_i[c]),
+        .diag_clear_o     (diag_clear_o[c])
+    );
   end
 
-  // summary and interrupt
+  // summaries and interrupt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       summary_q <= 1'b0;
+      lbist_done_summary_q <= 1'b0;
+      lbist_refused_summary_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
-      summary_q <= |core_err_q;
+      summary_q <= |core_error;
+      lbist_done_summary_q <= |core_lbist_done;
+      lbist_refused_summary_q <= |core_lbist_refused;
       irq_q <= |(err_word & irq_en_q);
     end
   end
 
   assign width_o = width_q;
-  assign settle_o = settle_q;
-  assign fail_clear_o = fail_clear_q;
-  assign irq_o = irq_q;
+  assign irq_o   = irq_q;
 
   `CPN_ASSERT(RegsOneAnswer, !(apb_rsp_valid_q && tap_rsp_valid_q), clk_i, rst_ni)
   `CPN_ASSERT(RegsWidthLegal, width_q != WidthRsvd, clk_i, rst_ni)
   `CPN_ASSERT(RegsErrNotPerformed, dec_q.valid && access_err |-> !perform, clk_i, rst_ni)
-  `CPN_ASSERT(
-      RegsCoreInRange,
-      dec_q.valid && (dec_q.sel == SelCoreStatus || dec_q.sel == SelCoreSettle) |-> 32'(dec_q.core) < NumCores,
-      clk_i, rst_ni)
+  `CPN_ASSERT(RegsCoreInRange,
+              dec_q.valid && core_window(dec_q.sel) |-> 32'(dec_q.core) < NumCores, clk_i, rst_ni)
+  `CPN_ASSERT(RegsCoreHitOne, $onehot0(core_hit), clk_i, rst_ni)
+  `CPN_ASSERT(RegsLockedRefused, dec_q.valid && dec_q.write && core_guarded(dec_q.sel
+                                 ) && core_locked |-> access_err, clk_i, rst_ni)
   `CPN_ASSERT_KNOWN(RegsIrqKnown, irq_o, clk_i, rst_ni)
 
 endmodule

@@ -96,7 +96,6 @@ module cpn_tile_ctl
   logic                     restoring;
   logic                     refused_q;
   logic                     refused_d;
-  logic                     rearm_q;
   logic                     refuse_event;
   logic                     restore_event;
   logic                     restore_failed_q;
@@ -287,17 +286,8 @@ module cpn_tile_ctl
         end
       end
 
-      // A test that was running when this controller was reset goes on in the
-      // slice on a tile that was reset with it, so it is refused until the
-      // slice has dropped its request once.
       StIdle: begin
-        if (test_req_i && rearm_q) begin
-          if (!refused_q) begin
-            refused_d = 1'b1;
-            refuse_event = 1'b1;
-          end
-        end else if (test_req_i && !refused_q && drain_down && iso_down && reset_down &&
-                     occ_down) begin
+        if (test_req_i && !refused_q && drain_down && iso_down && reset_down && occ_down) begin
           state_d = StDrain;
         end
       end
@@ -382,14 +372,10 @@ module cpn_tile_ctl
     if (!rst_sync_ni) begin
       state_q <= StStart;
       refused_q <= 1'b0;
-      rearm_q <= 1'b1;
       restore_failed_q <= 1'b0;
     end else begin
       state_q   <= state_d;
       refused_q <= refused_d;
-      if (!test_req_i) begin
-        rearm_q <= 1'b0;
-      end
       if (state_q == StIdle) begin
         restore_failed_q <= 1'b0;
       end else if (restore_event) begin
@@ -468,7 +454,6 @@ module cpn_tile_ctl
   `CPN_ASSERT(TcIsoHeldWhileScan, $fell(iso_req) |-> !scan_allow_o && !scan_active_i && occ_down,
               clk_i, rst_sync_ni)
   `CPN_ASSERT(TcNoGrantWhileRefused, refused_q |-> !permit, clk_i, rst_sync_ni)
-  `CPN_ASSERT(TcNoTestBeforeRearm, rearm_q |-> state_q != StDrain, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcDrainBounded, state_q == StDrain && drain_timeout |=> state_q != StDrain, clk_i,
               rst_sync_ni)
   `CPN_ASSERT(TcIsolateBounded, state_q == StIsolate && iso_timeout |=> state_q != StIsolate,

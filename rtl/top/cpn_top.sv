@@ -115,6 +115,22 @@ module cpn_top
   core_err_t [NumCores-1:0]         core_err;
   logic [NumCores-1:0]              grant;
 
+  logic        [NumCores-1:0]                              lbist_start;
+  logic        [NumCores-1:0][RingW-1:0]                   lbist_seed;
+  logic        [NumCores-1:0][LbistCountW-1:0]             lbist_patterns;
+  logic        [NumCores-1:0][MisrW-1:0]                   lbist_expected;
+  logic        [NumCores-1:0][NumChains-1:0]               lbist_mask;
+  owner_e      [NumCores-1:0]                              owner;
+  logic        [NumCores-1:0]                              lbist_refused;
+  logic        [NumCores-1:0]                              lbist_busy;
+  logic        [NumCores-1:0]                              lbist_done;
+  logic        [NumCores-1:0]                              lbist_pass;
+  logic        [NumCores-1:0][MisrW-1:0]                   lbist_signature;
+  diag_entry_t [NumCores-1:0][DiagEntries-1:0]             diag;
+  logic        [NumCores-1:0][$clog2(DiagEntries+1)-1:0]   diag_entries;
+  logic        [NumCores-1:0][DiagCountW-1:0]              diag_fail_count;
+  logic        [NumCores-1:0]                              diag_clear;
+
   cpn_apb_if u_apb_if (
     .pclk_i       (pclk_i),
     .presetn_i    (presetn_i),
@@ -160,6 +176,21 @@ module cpn_top
     .fail_clear_o     (fail_clear),
     .core_err_i       (core_err),
     .grant_i          (grant),
+    .lbist_start_o    (lbist_start),
+    .lbist_seed_o     (lbist_seed),
+    .lbist_patterns_o (lbist_patterns),
+    .lbist_expected_o (lbist_expected),
+    .lbist_mask_o     (lbist_mask),
+    .owner_i          (owner),
+    .lbist_refused_i  (lbist_refused),
+    .lbist_busy_i     (lbist_busy),
+    .lbist_done_i     (lbist_done),
+    .lbist_pass_i     (lbist_pass),
+    .lbist_signature_i(lbist_signature),
+    .diag_i           (diag),
+    .diag_entries_i   (diag_entries),
+    .diag_fail_count_i(diag_fail_count),
+    .diag_clear_o     (diag_clear),
     .irq_o            (irq_o)
   );
 
@@ -223,15 +254,6 @@ module cpn_top
     logic capture_err;
     layout_t active;
     layout_t pending;
-    owner_e owner;
-    logic lbist_refused;
-    logic lbist_busy;
-    logic lbist_done;
-    logic lbist_pass;
-    logic [MisrW-1:0] lbist_signature;
-    diag_entry_t [DiagEntries-1:0] diag;
-    logic [$clog2(DiagEntries+1)-1:0] diag_entries;
-    logic [DiagCountW-1:0] diag_fail_count;
 
     cpn_core_slice #(
       .NodeId(c)
@@ -263,27 +285,22 @@ module cpn_top
       .fail_o         (core_fail[c]),
       .fail_clear_i   (fail_clear[c]),
       .evt_o          (node_evt[c]),
-      .lbist_start_i      (1'b0),
-      .lbist_seed_i       ('0),
-      .lbist_patterns_i   ('0),
-      .lbist_expected_i   ('0),
-      .lbist_mask_i       ('0),
-      .owner_o            (owner),
-      .lbist_refused_o    (lbist_refused),
-      .lbist_busy_o       (lbist_busy),
-      .lbist_done_o       (lbist_done),
-      .lbist_pass_o       (lbist_pass),
-      .lbist_signature_o  (lbist_signature),
-      .diag_o             (diag),
-      .diag_entries_o     (diag_entries),
-      .diag_fail_count_o  (diag_fail_count),
-      .diag_clear_i       (1'b0)
+      .lbist_start_i      (lbist_start[c]),
+      .lbist_seed_i       (lbist_seed[c]),
+      .lbist_patterns_i   (lbist_patterns[c]),
+      .lbist_expected_i   (lbist_expected[c]),
+      .lbist_mask_i       (lbist_mask[c]),
+      .owner_o            (owner[c]),
+      .lbist_refused_o    (lbist_refused[c]),
+      .lbist_busy_o       (lbist_busy[c]),
+      .lbist_done_o       (lbist_done[c]),
+      .lbist_pass_o       (lbist_pass[c]),
+      .lbist_signature_o  (lbist_signature[c]),
+      .diag_o             (diag[c]),
+      .diag_entries_o     (diag_entries[c]),
+      .diag_fail_count_o  (diag_fail_count[c]),
+      .diag_clear_i       (diag_clear[c])
     );
-
-    // lbist and diagnosis, not yet in the register file
-    logic unused_lbist;
-    assign unused_lbist = ^{owner, lbist_refused, lbist_busy, lbist_done, lbist_pass,
-                            lbist_signature, diag, diag_entries, diag_fail_count};
 
     cpn_tile_ctl u_tile_ctl (
       .clk_i            (clk_i),
