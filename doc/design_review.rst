@@ -26,7 +26,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A bus reset or a shutdown in a capture window drops the OCC request before its ack. The OCC on its own clock then pulses the tile after the tile reset and leaves its ack high for the next test.
      - Serious
      - The OCC handshake is kept in the tile-control reset domain and holds its request until the ack or a timeout. Restore starts only when request and ack are both low and scan enable has been low for the settle time.
-     - pending
+     - ``reset_bus_capture``, ``reset_bus_mid_cycle``
    * - S4
      - An error with words already queued hangs the stream. The OCC never acknowledges and the core goes into error, but words already tagged with insert counts wait at stage B for bits that never come.
      - Serious
@@ -36,7 +36,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A stale ack grants the permit to a tile that is being released. ``tile_ctl_rst_ni`` pulses alone during a test, and after reset the controller raises drain and isolation again, finds both synchronized acks still high, and grants the permit to a tile that is being reconnected without a tile reset. A late ack after a timeout does the same.
      - Serious
      - A request is never raised while its ack is high and never dropped before its ack arrives, so a timeout flags the error and waits. After its reset the controller waits for every ack to fall before it takes a test, and the permit is ANDed with the live isolation ack. A tile reset is not requested then, because the requests already dropped with the reset and the tile is reconnecting, and the tiles' own resets come with the tile-control reset.
-     - pending
+     - ``reset_tile_ctl``, ``tile_ctl_reset_mid_test``, ``late_acks``, ``join_drain_timeout``
    * - S6
      - A register launch replaces the tester's pending layout without a flag. The tester sends CONFIG for epoch E2, software launches its own layout with epoch E2 behind it, and DATA for E2 is unpacked with the software layout.
      - Serious
@@ -76,12 +76,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - After a short bus reset an APB access is answered with an error and is still performed.
      - Moderate
      - The crossings are four-phase. After its reset a side ignores a request until it has seen it low, and a requester that was answered with an error waits for the ack to fall before its next request.
-     - pending
+     - ``reset_bus``, ``reset_bus_capture``, ``reset_apb``
    * - M8
      - A first CONFIG that carries the reset epoch is ignored without a flag.
      - Moderate
      - No layout is valid after reset, and an accepted CONFIG with the active epoch is rejected with a configuration error.
-     - pending
+     - ``first_config_reset_epoch``
    * - m1
      - The frame-length check uses the active layout, so a layout change that shortens the frame drops the first packet of the new epoch.
      - Minor
@@ -96,17 +96,17 @@ The architecture was reviewed before design work by working concrete cases throu
      - The bus reset asserts asynchronously, so signals from the bus domain into the tile controllers, which keep running on the same clock, can change between clock edges.
      - Serious
      - Flops whose outputs cross between the bus and tile-control reset domains are reset by resets that assert and release on ``clk_i``, and their paths are timed as data paths. The top level makes ``rst_bus_sync_n`` and ``rst_tile_sync_n`` with a reset synchronizer whose assertion is synchronous.
-     - pending
+     - ``reset_bus_mid_cycle``
    * - R2
      - The ring generator is never cleared, so a second test starts from the state that the first one left and loads the wrong stimulus.
      - Serious
      - The ring is cleared at the first init word of every pattern, and the pattern tool and the model start every pattern from zero.
-     - pending
+     - ``second_test_ring``
    * - R3
      - A short bus reset leaves an outstanding APB access waiting forever.
      - Serious
      - The bus reset sets a flag asynchronously. The flag is synchronized into the APB clock and held until the outstanding access has been ended with an error. The TAP is not built yet.
-     - pending
+     - ``reset_bus``, ``reset_bus_capture``
    * - R4
      - A LAUNCH accepted while a stream CONFIG is arriving overwrites that layout.
      - Serious
@@ -116,4 +116,4 @@ The architecture was reviewed before design work by working concrete cases throu
      - After a reset in mid-word at a width of 8 or 16 bits, the ingress never finds SYNC again.
      - Serious
      - While unsynchronized, the ingress compares the last 32 bits received with SYNC after every lane transfer. The four bytes of the SYNC code all differ, so no rotation of it matches.
-     - pending
+     - ``reset_bus``, ``header_resync``

@@ -23,6 +23,9 @@ written in Python and lives in ``dv/pattern``. Its one entry point is
    * - ``grade``
      - checks a pattern file word for word against the models and prints its
        stuck-at fault coverage
+   * - ``lbist``
+     - computes the logic BIST signature of one or more runs and writes them
+       to a case file for the testbench
    * - ``selftest``
      - cross-checks the models against independent ones
 
@@ -249,6 +252,47 @@ compacts the complete faulty response and compares the verdicts.
 The requirements set no coverage target. Of the 5,594 undetected faults, 5,422
 reach only chains that carry an X in every response and are always blocked.
 
+Logic BIST signatures
+---------------------
+
+``lbist`` follows a run as the Logic BIST document describes it. Each
+``--case SEED:PATTERNS`` gives the 48-bit seed in hexadecimal and the capture
+count ``P``. The ring steps once per shift with no injection, and shift ``j`` of
+unload ``u`` loads the phase shifter outputs of the state after ``32 * u + j +
+1`` steps. The chains start from the state given with ``--initial`` (8192 bits
+in hexadecimal, flop ``32 * chain + position`` in that bit) or as all X. Unload
+0 replaces every flop, so the tool checks that each load is fully known and
+that the initial state cannot reach the MISR. The ``P`` loads are then captured
+together in two time frames on the same netlist as the pattern sets, and
+unloads 1 to ``P`` shift the responses out through the compactor into the
+MISR, 32 updates each.
+
+A signature cannot absorb an X, so by default (``--mask auto``) the run mask
+blocks every chain that carries an X in any response. With the base X sources
+that is 32 chains. ``--mask`` can give the 256-bit mask in hexadecimal instead,
+and the tool stops when an X would reach the MISR through it unless
+``--xfill 0|1`` gives the X sources a fixed value. The testbench fills them at
+random, so its cases use the automatic mask.
+
+The case file holds ``#`` comment lines, ``# capture xheavy 0|1`` and one line
+per run.
+
+.. list-table:: Case line
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``lbist``
+     - line key
+   * - seed
+     - 12 hexadecimal digits
+   * - pattern count
+     - decimal
+   * - mask
+     - 64 hexadecimal digits, chain ``i`` in bit ``i``, 1 observed
+   * - signature
+     - 16 hexadecimal digits
+
 Self-test
 ---------
 
@@ -273,6 +317,15 @@ and failed checks.
      - the gate rule above, evaluated in NumPy with the X sources parsed from
        the module, on random states with random X fill, and soundness of the
        X marks against the same run
+   * - lbist misr
+     - the signature as the remainder of ``sum D(c_t) x^(N-1-t)`` by the MISR
+       polynomial, found by bit-serial long division, on 20 random update
+       sequences of up to 700 words
+   * - lbist run
+     - the ring inputs against ``ring_step`` and ``phase_shift`` for 64 shifts,
+       the same signature from an unknown and a random initial state, the
+       signature against the polynomial reference, and a stop when X reaches
+       the MISR with every chain observed
    * - fault batching
      - 48 faults simulated alone, their full faulty responses compacted
 

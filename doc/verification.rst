@@ -37,8 +37,22 @@ Structure
    * - ``dv/tb/tb_tile.sv``
      - tile model with 256 chains of 32 flops, OCC model, fabric and power
        controller models
+   * - ``dv/tb/tb_reset_tests.svh``
+     - reset tests and the tests of later review findings, included in the
+       test class
+   * - ``dv/tb/tb_perf_tests.svh``
+     - throughput and reconfiguration tests at 16 tiles and the port sampler
+       they measure with, included in the test class
+   * - ``dv/tb/tb_lbist_tests.svh``
+     - logic BIST, ownership and first-fail log tests, included in the test
+       class
    * - ``dv/tb/tb_checks.sv``
      - concurrent assertions on the top-level ports
+   * - ``dv/checks/xdomain_edge_check.sv``
+     - checker bound to the crossing inputs of the tile controllers and core
+       slices
+   * - ``dv/tb/tb_fault.sv``
+     - fault injection on the beat from node 0 to node 1
    * - ``dv/tb/tb_if.sv``, ``dv/tb/tb_top.sv``
      - clocks, the design, tile models, tester driver, egress monitor and
        scoreboard, cycle watchdog
@@ -62,6 +76,13 @@ The monitor drives ``out_ready_i`` low at random (``ready_percent``), collects
 the transfers of each egress word at the width the model predicts for it,
 checks that the unused lanes are low and compares the whole word with the
 model.
+
+A transfer can carry a mark from the test (payload or CRC word, and the start
+or end of a measured window or of a layout). The driver presents the
+mark beside ``in_data_i``, and a port sampler records ``in_valid_i``,
+``in_ready_o``, the mark and whether the egress took a word at every rising
+edge of ``clk_i``. A test that measures from this record first checks that it
+holds exactly the transfers the test sent.
 
 Tile and handshake models
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -152,6 +173,12 @@ Checks
      - model, at the end of each test and at checkpoints
    * - cared out bits of a pattern file
      - pattern tool's expected values
+   * - ``LBIST_SIGNATURE``, ``lbist_pass`` and the chain loads of every LBIST
+       capture
+     - pattern tool's signature, and the model's own run over the tile's
+       capture records
+   * - ``DIAG_COUNT`` and ``DIAG_ENTRY`` of a compare test
+     - model, and the wrong expected words of the pattern file
 
 Because every node's field bits are checked in every frame, a node that applied
 a layout at another frame than the others shows up as a wrong egress word. A
@@ -164,7 +191,14 @@ its own minimum of checked captures, restored tiles or provoked errors.
    * - Assertion
      - Rule
    * - ready and valid in reset
-     - ``in_ready_o`` and ``out_valid_o`` low while ``rst_ni`` is low
+     - ``in_ready_o`` and ``out_valid_o`` low from the third clock edge after
+       ``rst_ni`` falls until the second edge after it rises
+   * - scan in a bus reset
+     - ``scan_en_o`` and ``shift_o`` low over the same cycles
+   * - tile-control reset
+     - drain, isolation, tile reset and OCC requests, scan enable and shift low
+       from the third clock edge after ``tile_ctl_rst_ni`` falls until the
+       second edge after it rises
    * - egress hold
      - a word offered and not taken stays, unchanged
    * - APB
@@ -189,7 +223,21 @@ its own minimum of checked captures, restored tiles or provoked errors.
        acknowledge high and never falls before it
 
 Assertions start three cycles into the first reset, so values from before the
-first reset are not judged.
+first reset are not judged. A reset input low on fewer than three edges is not
+judged, because the domain may miss it.
+
+A bound checker on the crossing inputs of every tile controller and core slice
+fails the test when one of them changes at any time other than a rising edge
+of ``clk_i``.
+
+APB accesses around a bus reset are judged by the rules of bus reset handling
+in the registers section. An access whose setup edge comes after the third
+clock edge following the fall of ``rst_ni``, and before its rise, must end in
+its first access cycle with PSLVERR. An access that starts three ``clk_i``
+cycles and four ``pclk_i`` cycles after the rise must be served. An access in
+flight when the reset asserts, or in that window, may end either way, and a
+served read must return the right data. A write answered with PSLVERR must
+leave the register unchanged.
 
 Tests
 -----
@@ -197,7 +245,8 @@ Tests
 Each test is selected with ``+test=NAME``, prints one line ``TEST NAME PASS``
 or ``TEST NAME FAIL reason`` and ends the run. A cycle watchdog
 (``+cycles=N``, default 400,000) fails a test that hangs. Every test runs with
-egress backpressure.
+egress backpressure, except the throughput tests below, which measure with the
+egress never stalled.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -271,17 +320,207 @@ egress backpressure.
      - register map and access rules
    * - ``reset_bus``, ``reset_bus_capture``
      - bus reset alone in mid-traffic, or inside a capture window, an access
-       during it, an access in the first cycle after it, resync one byte into
-       a word and a new test
+       started once the domain is in reset, an access in flight when the reset
+       asserts, accesses from the first cycle after each reset until one past
+       the window is served, resync one byte into a word and a new test
      - reset of one domain alone, corner case of a reset during a capture
-       window, review S3 and M7
+       window, review S3, M7 and R3
    * - ``reset_apb``
-     - APB reset inside a write, three times, then an access at once
+     - accesses from the first cycle after the power-up reset, APB reset inside
+       a write, three times, then an access at once
      - review M7
    * - ``reset_tile_ctl``
      - tile-control reset with the tiles restored, and with a test granted and
-       idle at a pattern boundary, then the test goes on
+       idle at a pattern boundary, then the test goes on. Requests and scan
+       enable low by the third edge, no tile reset until the next grant.
      - review S5
+   * - ``reset_bus_mid_cycle``
+     - twelve resets of ``rst_ni`` or ``tile_ctl_rst_ni`` at random points
+       between clock edges, in traffic and in capture windows, then a test
+       checked bit for bit. The crossing signals between the two domains are
+       checked to change only on clock edges.
+     - review R1, clocks and resets
+   * - ``second_test_ring``
+     - a compare test to its end, then a second test on the same cores whose
+       first pattern has corrupted channel bits. Every chain load at capture is
+       compared with the clean stimulus run from a cleared ring, and only the
+       corrupted pattern may differ.
+     - review R2
+   * - ``first_config_reset_epoch``
+     - after each bus reset, DATA before any CONFIG (stale), then the first
+       CONFIG with epoch 0, a middle epoch and epoch 7, each applied by DATA
+       with no configuration epoch error
+     - review M8
+   * - ``late_acks``
+     - a drain timeout and an isolation timeout at a join, each refused, the
+       request held until the late acknowledge and released, then a join that
+       is granted
+     - review S5
+   * - ``tile_ctl_reset_mid_test``
+     - tile-control reset alone while shift words flow, with the bus domain
+       running. Requests, permit and scan enable drop, no tile reset is asked
+       for, and a new test after it is checked bit for bit.
+     - review S5, reset of one domain alone
+   * - ``lbist_signature``
+     - one run per case of ``+lbist_cases=FILE`` on alternate cores, and one with
+       a wrong expected value. Writes to the run registers during a run are
+       refused. Checks signature, pass, done, busy, owner, ``ERR`` bit 8 and
+       ``irq_o``, the drain, one isolation and one tile reset per run and ``P``
+       captures, then a stream test on the same tiles.
+     - Logic BIST run, result and restore, register write refusal
+   * - ``lbist_mixed``
+     - a run on core 0 while the last core runs a stream test checked bit for
+       bit. At 16 cores the other tiles run inference and must see no drain,
+       isolation, scan enable, shift or capture.
+     - LBIST beside stream traffic, excluded tiles
+   * - ``owner_race``
+     - START on core 0 and the CRC word of a stream CONFIG naming core 0, the
+       CRC word delayed 0 to 31 cycles from the start of the START write. Exactly
+       one of accepted and refused, both orders seen, and the stream test that
+       follows is checked bit for bit. An accepted run keeps the tile isolated
+       into the stream test and leaves the fail flag set.
+     - review M6, ownership
+   * - ``diag_log``
+     - compare sets given as ``+diag0=FILE`` and ``+diag1=FILE`` with wrong
+       expected values at chosen shift words, then the count and the four
+       entries against the model and the file, and a log clear
+     - first-fail log and its clear
+   * - ``disagree_fault``
+     - the verdict tag on the beat from node 0 to node 1 is forced to apply on
+       an active DATA header, and ``ERR.DISAGREE`` is checked. The force is the
+       only place where the bench names a signal inside the design, and the
+       verdict's encoding is taken from the name of the value seen on an
+       applying header.
+     - epoch protocol, node disagreement
+
+Throughput and reconfiguration tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run at ``NumCores`` = 16 and measure at the ingress port from the
+port sampler's record, while every egress bit is still checked against the
+model. In the measured windows the tester has a word valid in every cycle, and
+a test fails if the record shows a cycle without one.
+
+The payload share is taken over the cycles from the one in which the first
+transfer of the first DATA header is taken to the one in which the last CRC
+word of the last frame is taken. A cycle with ``in_valid_i`` high and
+``in_ready_o`` low is a stall cycle. Stall cycles are counted per pattern (the
+pattern of the frame at the ingress in that cycle), and up to 16 of them per
+pattern are excluded as capture stalls. The share is the number of cycles that
+take a payload word divided by the window less the excluded cycles.
+
+The reconfiguration gap is the number of cycles from the one that takes the
+last transfer of the old layout's last payload word to the one that takes the
+first transfer of the new layout's first payload word. The frame's CRC word
+and the next header lie between them, so a change with no hold measures 3
+cycles at 32-bit width, 5 at 16-bit width and 9 at 8-bit width.
+
+.. list-table:: Throughput and reconfiguration tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Figure printed
+   * - ``payload_share``
+     - the intended compare layout (16 fields of 168 bits, 84-word frames) with
+       mask reload, 200 patterns and the unload pattern in packets of 255
+       frames, the CONFIG sent and every permit granted before the window.
+       Fails below 97 %.
+     - payload share target, review M2
+     - payload and stall cycles, excluded cycles, share
+   * - ``payload_share_noreload``
+     - as ``payload_share`` with mask reload off (38-word patterns)
+     - payload share target, review M2
+     - as above
+   * - ``reconfig_gap``
+     - dense layouts of 16-bit stream and 24-bit compare fields at widths 8,
+       16 and 32. At each width every node joins once and leaves once (node
+       ``c`` joins, then node ``c + 2`` leaves), with the next CONFIG sent
+       ahead of the last packet of the old layout, which lasts at least 200
+       cycles. Cores that stay keep their streams across the change. Fails
+       above 32 cycles.
+     - reconfiguration target, review S1
+     - largest gap per width, joining and leaving
+   * - ``full_rate_widest``
+     - every core with a 64-bit stream field, then a 240-bit compare field,
+       each at three offsets and field gaps, with mask reload. From 200 words
+       after the header to the end of each packet, consecutive words must be
+       taken at the ingress and sent at the egress in consecutive cycles (every
+       word of these packets leaves the egress, so word ``n`` in is word ``n``
+       out).
+     - node throughput, review M1 and M3
+     - steady words, cycles lost at each port, latency through the ring
+   * - ``end_empty_data``
+     - a mixed stream and compare test on every core, ended by a CONFIG with
+       no record and a DATA packet with a frame count of zero. Each tile must
+       be released (drain and isolation low, scan enable low) with exactly one
+       tile reset, the empty layout active and nothing pending.
+     - end of a test, review M4
+     - cycles from the empty packet at the egress to the last tile released
+   * - ``width_change_excluded``
+     - tiles 3 and 12 are in no layout while the others run a mixed test
+       through widths 32, 8, 16 and 32 and a layout change at 16. The port
+       sampler fails the test when an excluded tile sees scan enable, shift,
+       an OCC, drain or isolation request, or when any tile's isolation
+       request falls with scan enable high, and the excluded tiles must make
+       no shift and no isolation.
+     - corner case of a width change with an excluded tile, invariant on
+       isolation
+     - events seen at the excluded tiles
+   * - ``stale_config_16``
+     - compare layouts on all 16 cores: an unknown epoch right behind a CONFIG,
+       old-epoch DATA right ahead of and right behind a CONFIG, the pending
+       epoch with a wrong frame length, active-epoch DATA with a layout
+       pending, and a stale packet between two CONFIG packets. The stale
+       packets sent must equal ``STALE_CNT``, and no stale packet may shift a
+       tile.
+     - corner case of a stale packet next to a new configuration at 16 tiles
+     - stale packets sent and counted
+
+``+patterns=N`` sets the pattern count of the two payload share tests (200 by
+default). The whole 200-pattern set takes about 12 minutes in the simulator,
+so the simulator's regression rows run 20 patterns and only the figures in the
+table below come from the full set. With 7 shift words per frame and no mask
+reload, the first shift word of a pattern arrives exactly one frame after the
+last shift word of the one before, so the capture is hidden in both payload
+share tests and no stall cycle is seen.
+
+.. list-table:: Measured figures, ``NumCores`` = 16, seed 1, the simulator
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - payload share, compare mode, mask reload, 200 patterns
+     - at least 97 %
+     - 98.819 % (118,188 payload cycles in 119,601, no stall cycle, none
+       excluded)
+     - ``payload_share``
+   * - payload share, compare mode, no mask reload, 200 patterns
+     - at least 97 %
+     - 98.818 % (91,728 payload cycles in 92,825, no stall cycle, none
+       excluded)
+     - ``payload_share_noreload``
+   * - reconfiguration gap, largest of 32 changes per width
+     - 32 cycles
+     - 9 cycles at 8-bit, 5 at 16-bit and 3 at 32-bit width, the same for a
+       joining and a leaving core, every bit matching the model
+     - ``reconfig_gap``
+   * - words lost at widest fields, 6 layouts, 6,652 steady words
+     - none
+     - none at the ingress or the egress, latency through the ring 231 to 280
+       cycles
+     - ``full_rate_widest``
+   * - tile release after an empty DATA packet
+     - every tile released with one tile reset
+     - all 16 released 63 cycles after the packet left the egress
+     - ``end_empty_data``
+   * - scan or handshake activity at excluded tiles
+     - none
+     - none
+     - ``width_change_excluded``
 
 Running
 -------
@@ -314,11 +553,28 @@ given here.
 * A mask word received in a test that ends early stays in the staging mask for
   the core's next test, since only a reset returns the masks to all ones.
 * The shift pulse is high only while scan enable is high.
+* An APB transfer that waits in the crossing after ``rst_ni`` rises (one that
+  waited across the reset, or one started in the window that did not end in
+  its first access cycle) keeps the crossing busy, so the window after which
+  a transfer must be served is counted from the end of that transfer instead
+  of the rise.
+* A start that loses to a pending stream layout is refused with
+  ``lbist_refused`` alone. A start that wins leaves the pending layout waiting,
+  sets the core's fail flag through the node's refusal but not ``REFUSED``, and
+  the layout takes the core when the run has ended.
+* After a tile-control reset in the middle of a test, the stream goes on but
+  the tile's responses are not predicted. The model checks every egress word
+  outside that core's field bits, and takes the chains from the tile before the
+  next test.
 
 Not covered
 -----------
 
-LBIST, the diagnosis log, register launch of layouts, the TAP and the
-disagreement error by fault injection are not tested at the top level.
-A tile-control reset during a capture or while shift words are flowing is not
-tested, because the specification does not give the stream's outcome.
+Register launch of layouts and the TAP are not tested at the top level. The
+owner race shows both outcomes across the sweep, but the ports cannot show that
+one delay put both claims in exactly the same cycle. LBIST runs under a bus
+reset or a capture timeout, and a layout applied during a run, are not tested. After a tile-control reset in a test the responses of that
+test are not compared, because the specification does not give the stream's
+outcome. The rule that a waiting transfer with a request older than three
+``pclk_i`` cycles ends before the bus reset ends is not checked, because the
+request is not visible at the ports.

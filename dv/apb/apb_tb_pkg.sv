@@ -101,7 +101,7 @@ package apb_tb_pkg;
     int unsigned num_cores;
     logic [1:0] lanes;
     logic [6:0] err;
-    logic [7:0] irq_en;
+    logic [9:0] irq_en;
     logic [15:0] stale_count;
     logic [15:0] crc_count;
     logic [12:0] epoch;
@@ -137,9 +137,19 @@ package apb_tb_pkg;
       logic [7:0] offset;
       if (addr[1:0] != 2'b00) return 0;
       if (is_core(addr, core, offset)) begin
-        return core < num_cores && (offset == CoreStatusOffset || offset == CoreSettleOffset);
+        return core < num_cores && (offset == CoreStatusOffset || offset == CoreSettleOffset ||
+                                    run_register(addr));
       end
       return addr <= AddrEpoch;
+    endfunction
+
+    // the LBIST, diagnosis and mask registers of a core window, which this
+    // bench does not model and never accesses
+    function bit run_register(logic [12:0] addr);
+      int unsigned core;
+      logic [7:0] offset;
+      if (addr[1:0] != 2'b00 || !is_core(addr, core, offset) || core >= num_cores) return 0;
+      return (offset >= 8'h08 && offset <= 8'h4C) || (offset >= 8'h60 && offset <= 8'h7C);
     endfunction
 
     function logic [31:0] read(logic [12:0] addr);
@@ -155,7 +165,7 @@ package apb_tb_pkg;
         AddrCtrl: return '0;
         AddrWidth: return {30'h0, lanes};
         AddrErr: return {24'h0, core_error(), err};
-        AddrIrqEn: return {24'h0, irq_en};
+        AddrIrqEn: return {22'h0, irq_en};
         AddrStaleCnt: return {16'h0, stale_count};
         AddrCrcCnt: return {16'h0, crc_count};
         AddrEpoch: return {19'h0, epoch};
@@ -193,7 +203,7 @@ package apb_tb_pkg;
         end
         AddrWidth: lanes = data[1:0];
         AddrErr: err &= ~data[6:0];
-        AddrIrqEn: irq_en = data[7:0];
+        AddrIrqEn: irq_en = data[9:0];
         default: ;
       endcase
     endfunction
@@ -204,7 +214,7 @@ package apb_tb_pkg;
     endfunction
 
     function logic irq();
-      return |({core_error(), err} & irq_en);
+      return |({core_error(), err} & irq_en[7:0]);
     endfunction
 
     function void stale_event();

@@ -1,5 +1,8 @@
 package cpn_model_pkg;
 
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import cpn_ring_table_pkg::*;
 
   localparam int unsigned MaxCores = 24;
@@ -106,6 +109,16 @@ package cpn_model_pkg;
     longint      stream_bit;
   } segment_t;
 
+  typedef struct {
+    int unsigned pattern;
+    int unsigned shift;
+    bit [7:0]    compacted;
+    bit [7:0]    mismatch;
+  } diag_entry_t;
+
+  localparam int unsigned DiagEntries = 4;
+  localparam bit [63:0] MisrFeedback = 64'h1B;
+
   // error log shared by the model, the scoreboards and the tile models
   int unsigned error_count = 0;
   string first_error = "";
@@ -173,6 +186,30 @@ package cpn_model_pkg;
     return mask_words(mode, reload) + 6 + ChainLength;
   endfunction
 
+  // chain contents after the 6 init and 32 shift words of one pattern, from a cleared ring
+  function automatic state_t pattern_load(bit [23:0] init_words[6], bit [23:0] shift_words[32]);
+    bit [47:0] ring;
+    state_t chains;
+    ring = '0;
+    chains = '0;
+    foreach (init_words[i]) ring = ring_step(ring, init_words[i][7:0]);
+    foreach (shift_words[j]) begin
+      ring = ring_step(ring, shift_words[j][7:0]);
+      for (int i = 0; i < NumChains; i++) begin
+        chains[i*ChainLength+:ChainLength] = {chains[i*ChainLength+:ChainLength-1],
+                                              phase_bit(ring, i)};
+      end
+    end
+    return chains;
+  endfunction
+
+  function automatic bit [63:0] misr_step(bit [63:0] signature, bit [NumOutputs-1:0] compacted);
+    bit [63:0] next;
+    next = {signature[62:0], 1'b0} ^ (signature[63] ? MisrFeedback : 64'h0);
+    for (int k = 0; k < NumOutputs; k++) next[8*k] ^= compacted[k];
+    return next;
+  endfunction
+
   function automatic string state_diff(state_t expected, state_t seen);
     int unsigned count;
     int first;
@@ -206,6 +243,7 @@ package cpn_model_pkg;
 
     // knobs set by the test from the environment it builds
     bit capture_dead;
+    bit blind;
 
     // parse side
     core_word_t words[$];
@@ -218,6 +256,8 @@ package cpn_model_pkg;
 
     // results
     bit out_bits[$];
+    bit out_known[$];
+    state_t loads[$];
     bit in_error;
     bit fail;
     bit refused;
@@ -226,6 +266,12 @@ package cpn_model_pkg;
     int unsigned captures_checked;
     int unsigned mismatch_words;
     int unsigned tests_started;
+
+    // first-fail log
+    int unsigned diag_pattern;
+    int unsigned diag_count;
+    diag_entry_t diag_log[$];
+    int unsigned lbist_runs;
 
     function new(int unsigned id);
       this.id = id;
@@ -239,6 +285,7 @@ package cpn_model_pkg;
       resync_pending = 1'b0;
       reset_at = 0;
       capture_dead = 1'b0;
+      blind = 1'b0;
       in_bits = 0;
       mode = ModeOff;
       reload = 1'b0;
@@ -253,6 +300,9 @@ package cpn_model_pkg;
       captures_checked = 0;
       mismatch_words = 0;
       tests_started = 0;
+      diag_pattern = 0;
+      diag_count = 0;
+      lbist_runs = 0;
     endfunction
 
     // parse side
@@ -337,7 +387,10 @@ package cpn_model_pkg;
               check_fail($sformatf("core %0d: chain contents at capture after %0d shifts: %s",
                                    id, record.shifts, state_diff(chains, record.prior)));
             end
-            if (expect_capture) captures_checked++;
+            if (expect_capture) begin
+              captures_checked++;
+              loads.push_back(record.prior);
+            end
             expect_capture = 1'b0;
             chains = record.after;
           end
@@ -373,7 +426,11 @@ package cpn_model_pkg;
         WordShift: begin
           if (word.index == 0) active_mask = staging_mask;
           ring = ring_step(ring, word.bits[7:0]);
-          if (!in_error) begin
+          if (blind) begin
+            // the tile may not follow the stream, so its responses are not predicted
+            shifts_done++;
+            shift_words++;
+          end else if (!in_error) begin
             consume_records();
             if (expect_capture) begin
               check_fail($sformatf("core %0d: no capture prior shift %0d", id, shifts_done));
@@ -398,6 +455,7 @@ package cpn_model_pkg;
               if (mismatch != 0) begin
                 fail = 1'b1;
                 mismatch_words++;
+                diag_record(word.index, compacted, mismatch);
               end
             end
             if (word.index == ChainLength - 1) begin
@@ -414,8 +472,13 @@ package cpn_model_pkg;
         default: begin
         end
       endcase
+      if (word.kind == WordEnd) diag_pattern = 0;
+      if (word.kind == WordShift && word.index == ChainLength - 1) diag_pattern = (diag_pattern + 1) % 65536;
       if (word.kind != WordEnd) begin
-        for (int b = 0; b < word.size; b++) out_bits.push_back(out[b]);
+        for (int b = 0; b < word.size; b++) begin
+          out_bits.push_back(out[b]);
+          out_known.push_back(!(blind && word.kind == WordShift));
+        end
       end
     endfunction
 
@@ -428,6 +491,74 @@ package cpn_model_pkg;
         execute_word();
       end
       return out_bits[index];
+    endfunction
+
+    function void diag_record(int unsigned shift, bit [7:0] compacted, bit [7:0] mismatch);
+      diag_entry_t entry;
+      if (diag_count < 65535) diag_count++;
+      if (diag_log.size() >= DiagEntries) return;
+      entry.pattern = diag_pattern;
+      entry.shift = shift;
+      entry.compacted = compacted;
+      entry.mismatch = mismatch;
+      diag_log.push_back(entry);
+    endfunction
+
+    function void diag_clear();
+      diag_log.delete();
+      diag_count = 0;
+    endfunction
+
+    // One logic BIST run after it has ended, from the tile's own capture records: every
+    // load must be the prpg bits, and the signature folds the tile's responses.
+    function bit [63:0] lbist_run(bit [47:0] seed, int unsigned patterns,
+                                  bit [NumChains-1:0] mask);
+      bit [63:0] signature;
+      bit [NumOutputs-1:0] compacted;
+      bit [NumChains-1:0] scan_in;
+      signature = '0;
+      consume_records();
+      if (expect_capture && !lenient_capture) begin
+        check_fail($sformatf("core %0d: capture after %0d shifts missing before lbist", id,
+                             shifts_done));
+      end
+      ring = seed;
+      active_mask = mask;
+      expect_capture = 1'b0;
+      lenient_capture = 1'b0;
+      for (int unload = 0; unload <= patterns; unload++) begin
+        for (int shift = 0; shift < ChainLength; shift++) begin
+          consume_records();
+          if (expect_capture) begin
+            check_fail($sformatf("core %0d: no capture before lbist shift %0d", id, shifts_done));
+            expect_capture = 1'b0;
+          end
+          ring = ring_step(ring, '0);
+          for (int i = 0; i < NumChains; i++) scan_in[i] = phase_bit(ring, i);
+          compacted = '0;
+          for (int i = 0; i < NumChains; i++) begin
+            if (mask[i]) compacted[i/32] ^= chains[i*ChainLength+ChainLength-1];
+          end
+          for (int i = 0; i < NumChains; i++) begin
+            chains[i*ChainLength+:ChainLength] = {chains[i*ChainLength+:ChainLength-1],
+                                                  scan_in[i]};
+          end
+          shifts_done++;
+          if (unload > 0) signature = misr_step(signature, compacted);
+        end
+        if (unload < patterns) expect_capture = 1'b1;
+      end
+      consume_records();
+      lbist_runs++;
+      return signature;
+    endfunction
+
+    // the tile's chains are taken again at its next resync record
+    function void resync_from_tile();
+      resync_pending = 1'b1;
+      reset_at = $realtime;
+      lenient_capture = 1'b1;
+      expect_capture = 1'b0;
     endfunction
 
     function void finish();
@@ -446,7 +577,10 @@ package cpn_model_pkg;
     // a bus reset drops every queued word, and the tile state is taken from the tile
     function void bus_reset();
       words.delete();
-      while (out_bits.size() < in_bits) out_bits.push_back(1'b0);
+      while (out_bits.size() < in_bits) begin
+        out_bits.push_back(1'b0);
+        out_known.push_back(1'b1);
+      end
       mode = ModeOff;
       partial_bits = 0;
       pattern_word = 0;
@@ -460,6 +594,8 @@ package cpn_model_pkg;
       fail = 1'b0;
       refused = 1'b0;
       occ_timeout = 1'b0;
+      diag_pattern = 0;
+      diag_clear();
     endfunction
   endclass
 
@@ -523,6 +659,8 @@ package cpn_model_pkg;
     // egress
     egress_entry entries[$];
     bit [31:0] egress_crc;
+    bit egress_crc_known;
+    bit [31:0] last_care;
     int unsigned words_expected;
     int unsigned applies;
     int unsigned joins;
@@ -570,6 +708,8 @@ package cpn_model_pkg;
       crc_count = 0;
       entries.delete();
       egress_crc = 32'hFFFF_FFFF;
+      egress_crc_known = 1'b1;
+      last_care = '1;
       for (int c = 0; c < MaxCores; c++) core_on[c] = 1'b0;
     endfunction
 
@@ -847,24 +987,38 @@ package cpn_model_pkg;
       state = (frames_left == 0) ? InHeader : InPayload;
     endfunction
 
-    // expected egress word, resolved when the egress presents it
+    // expected egress word, resolved when the egress presents it. last_care marks the bits
+    // that the model predicts.
     function bit [31:0] resolve(egress_entry entry);
       bit [31:0] word;
+      core_model owner;
+      longint index;
+      last_care = '1;
       case (entry.kind)
         EntryPayload: begin
           word = entry.word;
-          if (entry.sof) egress_crc = 32'hFFFF_FFFF;
+          if (entry.sof) begin
+            egress_crc = 32'hFFFF_FFFF;
+            egress_crc_known = 1'b1;
+          end
           foreach (entry.segments[s]) begin
+            owner = core[entry.segments[s].core];
             for (int b = 0; b < entry.segments[s].count; b++) begin
-              word[entry.segments[s].word_bit+b] =
-                  core[entry.segments[s].core].out_bit(entry.segments[s].stream_bit + b);
+              index = entry.segments[s].stream_bit + b;
+              word[entry.segments[s].word_bit+b] = owner.out_bit(index);
+              if (index < owner.out_known.size() && !owner.out_known[index]) begin
+                last_care[entry.segments[s].word_bit+b] = 1'b0;
+                egress_crc_known = 1'b0;
+              end
             end
           end
           egress_crc = crc32_step(egress_crc, word);
         end
         EntryFrameCrc: begin
           word = entry.crc_bad ? egress_crc : ~egress_crc;
+          if (!egress_crc_known) last_care = '0;
           egress_crc = 32'hFFFF_FFFF;
+          egress_crc_known = 1'b1;
         end
         default: word = entry.word;
       endcase

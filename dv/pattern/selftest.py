@@ -223,6 +223,64 @@ def check_fault_batching(network, rng, patterns=6, sample=48):
             f"{int(group.max()) + 1} batched groups ({int(batched.sum())}/{len(batched)} detected)")
 
 
+# logic bist
+
+def misr_reference(compacted):
+    """Signature as the sum of D(c_t) x^(N-1-t) reduced by bit-serial division."""
+    from lbist import MISR_FEEDBACK, MISR_W
+
+    poly = (1 << MISR_W) | MISR_FEEDBACK
+    dividend = 0
+    for bits in compacted:
+        spread = sum(((bits >> k) & 1) << (8 * k) for k in range(8))
+        dividend = (dividend << 1) ^ spread
+    for degree in range(dividend.bit_length() - 1, MISR_W - 1, -1):
+        if (dividend >> degree) & 1:
+            dividend ^= poly << (degree - MISR_W)
+    return dividend
+
+
+def check_misr(rng, runs=20):
+    from lbist import misr_step
+
+    lengths = [0, 1, 63, 64, 65] + rng.integers(1, 700, runs - 5).tolist()
+    for length in lengths:
+        compacted = rng.integers(0, 256, length).tolist()
+        signature = 0
+        for bits in compacted:
+            signature = misr_step(signature, bits)
+        reference = misr_reference(compacted)
+        check(signature == reference, f"MISR after {length} updates {signature:016x}, polynomial {reference:016x}")
+    return f"{len(lengths)} update sequences of up to {max(lengths)} words equal to the polynomial remainder"
+
+
+def check_lbist(network, rng, patterns=2):
+    from lbist import XInSignature, prpg_inputs, run_lbist
+
+    seed = int(rng.integers(1, 1 << 48))
+    inputs = prpg_inputs(seed, 64)
+    state = seed
+    for step in range(64):
+        state = ring_table.ring_step(state, 0)
+        expected = np.array([(ring_table.phase_shift(state) >> chain) & 1 for chain in range(NUM_CHAINS)])
+        check(np.array_equal(inputs[step], expected), f"prpg shift {step} differs from ring_step and phase_shift")
+    unknown = run_lbist(network, seed, patterns)
+    initial = rng.integers(0, 2, NUM_FLOPS, dtype=np.uint8)
+    known = run_lbist(network, seed, patterns, initial=initial)
+    check(unknown.signature == known.signature, "the chain state before the run changed the signature")
+    check(unknown.updates == 32 * patterns, f"{unknown.updates} MISR updates for {patterns} patterns")
+    check(misr_reference(unknown.compacted) == unknown.signature, "signature differs from the polynomial")
+    check(unknown.x_chains.any() and not (unknown.mask & unknown.x_chains).any(), "X chains not blocked")
+    try:
+        run_lbist(network, seed, patterns, mask=np.ones(NUM_CHAINS, dtype=bool))
+    except XInSignature:
+        pass
+    else:
+        raise Failure("X reached the MISR unnoticed with every chain observed")
+    return (f"prpg equal to ring_step for 64 shifts, signature {unknown.signature:016x} of seed {seed:012x} "
+            f"independent of the initial state, {int(unknown.x_chains.sum())} X chains blocked")
+
+
 def run(args):
     from capture import CaptureNetwork
 
@@ -243,6 +301,8 @@ def run(args):
 
         steps.append(("capture base", lambda: check_capture(network(False), rng)))
         steps.append(("capture x-heavy", lambda: check_capture(network(True), rng)))
+        steps.append(("lbist misr", lambda: check_misr(rng)))
+        steps.append(("lbist run", lambda: check_lbist(network(False), rng)))
         steps.append(("fault batching", lambda: check_fault_batching(network(False), rng)))
         passed = failed = 0
         for name, step in steps:

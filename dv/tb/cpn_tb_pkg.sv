@@ -1,10 +1,14 @@
 package cpn_tb_pkg;
 
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import cpn_model_pkg::*;
 
   typedef struct {
     bit [31:0]   lanes;
     int unsigned width;
+    bit [7:0]    mark;
   } transfer_t;
 
   typedef struct {
@@ -41,6 +45,36 @@ package cpn_tb_pkg;
   localparam bit [RegAddrW-1:0] RegCoreBase = 13'h400;
   localparam bit [RegAddrW-1:0] CoreStatus = 13'h000;
   localparam bit [RegAddrW-1:0] CoreSettle = 13'h004;
+  localparam bit [RegAddrW-1:0] CoreLbistCtrl = 13'h008;
+  localparam bit [RegAddrW-1:0] CoreLbistPatterns = 13'h00C;
+  localparam bit [RegAddrW-1:0] CoreLbistSeedLo = 13'h010;
+  localparam bit [RegAddrW-1:0] CoreLbistSeedHi = 13'h014;
+  localparam bit [RegAddrW-1:0] CoreLbistExpectedLo = 13'h018;
+  localparam bit [RegAddrW-1:0] CoreLbistExpectedHi = 13'h01C;
+  localparam bit [RegAddrW-1:0] CoreLbistSignatureLo = 13'h020;
+  localparam bit [RegAddrW-1:0] CoreLbistSignatureHi = 13'h024;
+  localparam bit [RegAddrW-1:0] CoreDiagCtrl = 13'h028;
+  localparam bit [RegAddrW-1:0] CoreDiagCount = 13'h02C;
+  localparam bit [RegAddrW-1:0] CoreDiagEntryA = 13'h030;
+  localparam bit [RegAddrW-1:0] CoreDiagEntryB = 13'h034;
+  localparam bit [RegAddrW-1:0] CoreLbistMask = 13'h060;
+
+  // CORE_STATUS fields of logic BIST
+  localparam int unsigned StatusLbistRefused = 4;
+  localparam int unsigned StatusLbistDone = 5;
+  localparam int unsigned StatusLbistPass = 6;
+  localparam int unsigned StatusLbistBusy = 7;
+  localparam int unsigned StatusOwnerLow = 9;
+  localparam int unsigned StatusWriteRefused = 11;
+  localparam int unsigned ErrLbistDone = 8;
+  localparam int unsigned ErrLbistRefused = 9;
+
+  typedef struct {
+    bit [47:0]          seed;
+    int unsigned        patterns;
+    bit [NumChains-1:0] mask;
+    bit [63:0]          signature;
+  } lbist_case_t;
 
   ref_model model;
   tile_knobs_t tile_knobs[MaxCores];
@@ -61,6 +95,13 @@ package cpn_tb_pkg;
   int unsigned inverted_crc_seen = 0;
   bit keep_actual = 1'b0;
   bit actual_out[MaxCores][$];
+
+  // set by a test to make a tile report its chains and shift count to the model
+  bit tile_resync_request[MaxCores];
+
+  // verdict tag fault between node 0 and node 1
+  bit fault_verdict_force = 1'b0;
+  bit verdict_apply_known = 1'b0;
 
   // tile activity seen by the tile models
   longint tile_shifts[MaxCores];
@@ -277,6 +318,39 @@ package cpn_tb_pkg;
     layout.frame_words = frame_words;
     for (int c = 0; c < MaxCores; c++) set_field(layout, c, ModeOff, 1'b0, 0, 0);
     return layout;
+  endfunction
+
+  // logic bist cases written by the pattern tool
+  function automatic bit read_lbist_cases(string path, output lbist_case_t cases[$],
+                                          output bit xheavy);
+    int fd;
+    int code;
+    string line;
+    lbist_case_t one;
+    cases.delete();
+    xheavy = 1'b0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check_fail($sformatf("lbist cases %s cannot be opened", path));
+      return 1'b0;
+    end
+    while ($fgets(line, fd) != 0) begin
+      if (line.substr(0, 16) == "# capture xheavy ") xheavy = (line[17] == "1");
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      code = $sscanf(line, "lbist %h %d %h %h", one.seed, one.patterns, one.mask, one.signature);
+      if (code != 4) begin
+        check_fail($sformatf("lbist cases %s: unparsed line '%s'", path, line));
+        $fclose(fd);
+        return 1'b0;
+      end
+      cases.push_back(one);
+    end
+    $fclose(fd);
+    if (cases.size() == 0) begin
+      check_fail($sformatf("lbist cases %s holds no case", path));
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // pattern set files written by the pattern tool

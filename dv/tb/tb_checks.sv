@@ -42,15 +42,57 @@ module tb_checks
     if (reset_cycles >= 3) armed <= 1'b1;
   end
 
+  // A reset input sampled low on three edges in a row has reached its domain by the third,
+  // and the domain stays in reset until the second edge after the input rises. These flags
+  // mark the cycles that are in reset for every allowed synchronizer delay.
+  bit bus_in_reset = 1'b0;
+  bit tile_ctl_in_reset = 1'b0;
+  // A tile-control reset cuts the four-phase handshakes until its request ports
+  // have fallen, a few edges after the input itself may have risen again.
+  int unsigned tile_ctl_after = 0;
+  bit tile_ctl_disturbed;
+
+  always @(posedge clk_i) begin
+    tile_ctl_after <= !tile_ctl_rst_ni ? 6 : (tile_ctl_after != 0 ? tile_ctl_after - 1 : 0);
+  end
+
+  assign tile_ctl_disturbed = !tile_ctl_rst_ni || tile_ctl_after != 0;
+  // the tile requests fall one edge after scan enable in a tile-control reset
+  bit tile_ctl_requests_down = 1'b0;
+  int unsigned bus_low_edges = 0;
+  int unsigned bus_high_edges = 0;
+  int unsigned tile_ctl_low_edges = 0;
+  int unsigned tile_ctl_high_edges = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bus_low_edges = bus_low_edges + 1;
+      bus_high_edges = 0;
+    end else begin
+      bus_high_edges = bus_high_edges + 1;
+      if (bus_high_edges > 1) bus_low_edges = 0;
+    end
+    bus_in_reset <= bus_low_edges >= 3;
+    if (!tile_ctl_rst_ni) begin
+      tile_ctl_low_edges = tile_ctl_low_edges + 1;
+      tile_ctl_high_edges = 0;
+    end else begin
+      tile_ctl_high_edges = tile_ctl_high_edges + 1;
+      if (tile_ctl_high_edges > 1) tile_ctl_low_edges = 0;
+    end
+    tile_ctl_in_reset <= tile_ctl_low_edges >= 3;
+    tile_ctl_requests_down <= tile_ctl_low_edges >= 4;
+  end
+
   // stream ports
   property p_ready_low_in_reset;
-    @(posedge clk_i) disable iff (!armed) !rst_ni |-> !in_ready_o;
+    @(posedge clk_i) disable iff (!armed) bus_in_reset |-> !in_ready_o;
   endproperty
   a_ready_low_in_reset : assert property (p_ready_low_in_reset)
   else check_fail("in_ready_o high while the bus domain is in reset");
 
   property p_out_valid_low_in_reset;
-    @(posedge clk_i) disable iff (!armed) !rst_ni |-> !out_valid_o;
+    @(posedge clk_i) disable iff (!armed) bus_in_reset |-> !out_valid_o;
   endproperty
   a_out_valid_low_in_reset : assert property (p_out_valid_low_in_reset)
   else check_fail("out_valid_o high while the bus domain is in reset");
@@ -95,6 +137,22 @@ module tb_checks
       enable_cycles = 0;
       idle_cycles = 0;
     end
+
+    // resets of either domain drop scan enable and shift within three edges
+    property p_scan_low_in_bus_reset;
+      @(posedge clk_i) disable iff (!armed) bus_in_reset |-> !scan_en_o[c] && !shift_o[c];
+    endproperty
+    a_scan_low_in_bus_reset : assert property (p_scan_low_in_bus_reset)
+    else check_fail($sformatf("core %0d scan enable or shift high three edges into a bus reset", c));
+
+    property p_tile_ctl_reset_outputs;
+      @(posedge clk_i) disable iff (!armed)
+        (tile_ctl_in_reset |-> !scan_en_o[c] && !shift_o[c]) and
+        (tile_ctl_requests_down |-> !occ_req_o[c] && !drain_req_o[c] && !iso_req_o[c] &&
+         !tile_rst_req_o[c]);
+    endproperty
+    a_tile_ctl_reset_outputs : assert property (p_tile_ctl_reset_outputs)
+    else check_fail($sformatf("core %0d request or scan enable high three edges into a tile-control reset", c));
 
     // scan enable, shift and capture are gated by the permit and the isolation acknowledge
     property p_scan_needs_isolation;
@@ -148,12 +206,12 @@ module tb_checks
     // four-phase pairs: no rise while the acknowledge is high, no fall before it arrived
     `define TB_FOUR_PHASE(name, req, ack) \
       property p_``name``_rise; \
-        @(posedge clk_i) disable iff (!armed || !tile_ctl_rst_ni) $rose(req[c]) |-> !ack[c]; \
+        @(posedge clk_i) disable iff (!armed || tile_ctl_disturbed) $rose(req[c]) |-> !ack[c]; \
       endproperty \
       a_``name``_rise : assert property (p_``name``_rise) \
       else check_fail($sformatf("core %0d %s request raised with its acknowledge high", c, `"name`")); \
       property p_``name``_fall; \
-        @(posedge clk_i) disable iff (!armed || !tile_ctl_rst_ni) $fell(req[c]) |-> $past(ack[c]); \
+        @(posedge clk_i) disable iff (!armed || tile_ctl_disturbed) $fell(req[c]) |-> $past(ack[c]); \
       endproperty \
       a_``name``_fall : assert property (p_``name``_fall) \
       else check_fail($sformatf("core %0d %s request dropped before its acknowledge", c, `"name`"));

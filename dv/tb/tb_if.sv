@@ -22,5 +22,15 @@ interface tb_if;
   logic [MaxCores-1:0] iso_ack;
   logic [MaxCores-1:0] drain_req;
   logic [MaxCores-1:0] occ_req;
+  logic [MaxCores-1:0] drain_ack;
+  logic [MaxCores-1:0] tile_rst_req;
+  logic [MaxCores-1:0] shift;
+
+  // ingress and egress handshakes as the port sees them, with the tester's mark
+  logic                in_valid;
+  logic                in_ready;
+  logic [7:0]          in_mark;
+  logic                out_valid;
+  logic                out_ready;
 
 endinterface

@@ -1,5 +1,8 @@
 package tb_test_pkg;
 
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import cpn_model_pkg::*;
   import cpn_tb_pkg::*;
 
@@ -9,6 +12,15 @@ package tb_test_pkg;
     string test_name;
     layout_t layout_now;
     core_stream streams[MaxCores];
+
+    // timing of the last APB access and the last bus reset
+    realtime apb_setup_at;
+    realtime apb_end_at;
+    int unsigned apb_waits;
+    bit apb_done;
+    realtime reset_fall_at = -1;
+    realtime reset_enter_at = -1;
+    realtime reset_rise_at = -1;
 
     function new(virtual tb_if vif, int unsigned num_cores, string test_name);
       this.vif = vif;
@@ -45,6 +57,7 @@ package tb_test_pkg;
                     input bit [31:0] wdata, output bit [31:0] rdata, output bit error);
       int unsigned waits;
       @(posedge vif.pclk);
+      apb_setup_at = $realtime;
       vif.psel <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite <= write;
@@ -58,6 +71,9 @@ package tb_test_pkg;
         waits++;
       end while (!vif.pready && waits < 400);
       if (!vif.pready) check_fail($sformatf("APB access to %h never completed", address));
+      apb_waits = waits;
+      apb_done = vif.pready;
+      apb_end_at = $realtime;
       rdata = vif.prdata;
       error = vif.pslverr;
       vif.psel <= 1'b0;
@@ -170,10 +186,14 @@ package tb_test_pkg;
       vif.tile_ctl_rst_n = 1'b0;
       vif.presetn = 1'b0;
       vif.trst_n = 1'b0;
-      wait_cycles(8);
+      reset_fall_at = $realtime;
+      wait_cycles(3);
+      reset_enter_at = $realtime;
+      wait_cycles(5);
       @(negedge vif.clk);
       vif.tile_ctl_rst_n = 1'b1;
       vif.rst_n = 1'b1;
+      reset_rise_at = $realtime;
       @(negedge vif.pclk);
       vif.presetn = 1'b1;
       vif.trst_n = 1'b1;
@@ -813,157 +833,6 @@ package tb_test_pkg;
       end
     endtask
 
-    // bus reset alone in mid-traffic or inside a capture window, accesses around it
-    task test_reset_bus(bit in_capture);
-      bit [31:0] data;
-      int unsigned waited;
-      ready_percent = 80;
-      start_link();
-      set_width(16);
-      layout_now = spread_layout(4'd1, ModeStream, 1'b1, 32, 8);
-      new_streams(layout_now, 4);
-      send_config(layout_now);
-      send_data(layout_now, streams, 60, 4);
-      waited = 0;
-      if (in_capture) begin
-        while (!vif.occ_req[0] && waited < 20000) begin
-          @(posedge vif.clk);
-          waited++;
-        end
-        require(vif.occ_req[0], "no capture window was reached");
-        wait_cycles(random_range(0, 12));
-      end else begin
-        while (words_checked < 40 && waited < 20000) begin
-          @(posedge vif.clk);
-          waited++;
-        end
-      end
-
-      // assert between clock edges, the tester stops and restarts later
-      #(real'(random_range(100, 2400)) / 1000.0);
-      vif.rst_n = 1'b0;
-      model.bus_reset();
-      tx_queue.delete();
-      tx_holding = 1'b0;
-      rx_flush = 1'b1;
-      @(posedge vif.clk);
-      #0.1;
-      if (vif.scan_en != '0) check_fail("scan enable still high one edge into a bus reset");
-      apb_read(RegId, data, 1'b1);
-      wait_cycles(random_range(4, 20));
-      @(negedge vif.clk);
-      vif.rst_n = 1'b1;
-      current_width = 32;
-      apb_read(RegId, data);
-      if (data != (32'hC0E5_0100 | num_cores)) begin
-        check_fail($sformatf("ID read %h in the first access after a bus reset", data));
-      end
-      apb_expect(RegWidth, 32'h2, 32'h3, "WIDTH after a bus reset");
-
-      // the source resumes one byte into a word
-      set_width(8);
-      send_lanes(32'hA5);
-      send_sync();
-      layout_now = spread_layout(4'd3, ModeStream, 1'b0, 16, 0);
-      new_streams(layout_now, 2);
-      send_config(layout_now);
-      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 6);
-      stop_all(4'd4);
-      finish_model();
-      check_registers();
-      for (int c = 0; c < num_cores; c++) begin
-        expect_captures(c, 2);
-        expect_restored(c);
-      end
-    endtask
-
-    // APB reset alone inside an access, then an access in the first cycle after it
-    task test_reset_apb();
-      bit [31:0] data;
-      ready_percent = 90;
-      start_link();
-      layout_now = spread_layout(4'd1, ModeStream, 1'b0, 24, 0);
-      new_streams(layout_now, 2);
-      send_config(layout_now);
-      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
-      apb_write(RegIrqEn, 32'h0);
-      for (int round = 0; round < 3; round++) begin
-        @(posedge vif.pclk);
-        vif.psel <= 1'b1;
-        vif.penable <= 1'b0;
-        vif.pwrite <= 1'b1;
-        vif.paddr <= RegIrqEn;
-        vif.pwdata <= 32'h5A;
-        @(posedge vif.pclk);
-        vif.penable <= 1'b1;
-        repeat (round) @(posedge vif.pclk);
-        #(real'(random_range(100, 3000)) / 1000.0);
-        vif.presetn = 1'b0;
-        vif.psel <= 1'b0;
-        vif.penable <= 1'b0;
-        #0.1;
-        if (vif.pready) check_fail("pready_o high in APB reset");
-        repeat (4) @(posedge vif.pclk);
-        @(negedge vif.pclk);
-        vif.presetn = 1'b1;
-        apb_read(RegIrqEn, data);
-        if (data != 32'h0 && data != 32'h5A) begin
-          check_fail($sformatf("IRQ_EN reads %h after a cut write of 5a", data));
-        end
-        apb_write(RegIrqEn, 32'h0);
-        apb_expect(RegIrqEn, 32'h0, 32'hFF, "IRQ_EN after an APB reset");
-      end
-      stop_all(4'd2);
-      finish_model();
-      check_registers();
-    endtask
-
-    // tile-control reset alone, with the tiles restored and with a test granted and idle
-    task test_reset_tile_ctl();
-      ready_percent = 90;
-      start_link();
-      layout_now = spread_layout(4'd1, ModeStream, 1'b0, 16, 0);
-      new_streams(layout_now, 1);
-      send_config(layout_now);
-      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
-      stop_all(4'd2);
-      wait_egress_idle();
-      wait_cycles(400);
-      pulse_tile_ctl_reset();
-
-      // a test stopped at a pattern boundary, granted and idle
-      layout_now = spread_layout(4'd3, ModeStream, 1'b0, 16, 0);
-      new_streams(layout_now, 2);
-      send_config(layout_now);
-      send_data(layout_now, streams, 19, 4);
-      wait_egress_idle();
-      wait_cycles(200);
-      pulse_tile_ctl_reset();
-      wait_cycles(600);
-      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
-      stop_all(4'd4);
-      finish_model();
-      check_registers();
-      for (int c = 0; c < num_cores; c++) begin
-        expect_captures(c, 2);
-        expect_restored(c);
-      end
-    endtask
-
-    task pulse_tile_ctl_reset();
-      #(real'(random_range(100, 2400)) / 1000.0);
-      vif.tile_ctl_rst_n = 1'b0;
-      #0.1;
-      for (int c = 0; c < num_cores; c++) begin
-        if (vif.drain_req[c] || vif.iso_req[c] || vif.occ_req[c]) begin
-          check_fail($sformatf("core %0d requests still high in tile-control reset", c));
-        end
-      end
-      wait_cycles(random_range(3, 10));
-      @(negedge vif.clk);
-      vif.tile_ctl_rst_n = 1'b1;
-    endtask
-
     // register map: identity, reset values, refused and unmapped accesses
     task test_registers();
       bit [31:0] data;
@@ -984,7 +853,7 @@ package tb_test_pkg;
       apb_read(13'h3FC, data, 1'b1);
       apb_read(13'h006, data, 1'b1);
       apb_write(13'h024, 32'h1, 1'b1);
-      apb_read(RegCoreBase + 13'h008, data, 1'b1);
+      apb_read(RegCoreBase + 13'h050, data, 1'b1);
       apb_read(RegCoreBase + RegAddrW'(num_cores * 'h100), data, 1'b1);
       for (int c = 0; c < num_cores; c++) begin
         apb_expect(RegCoreBase + RegAddrW'(c * 'h100) + CoreSettle, 32'h2, 32'hFFFF_FFFF,
@@ -1004,6 +873,8 @@ package tb_test_pkg;
       check_registers();
     endtask
 
+    `include "tb_perf_tests.svh"
+
     // every core in stream mode at full width
     task test_smoke();
       start_link();
@@ -1016,6 +887,10 @@ package tb_test_pkg;
       check_registers();
       for (int c = 0; c < num_cores; c++) expect_captures(c, 2);
     endtask
+
+    `include "tb_reset_tests.svh"
+
+    `include "tb_lbist_tests.svh"
 
     task run_test();
       case (test_name)
@@ -1038,7 +913,24 @@ package tb_test_pkg;
         "reset_bus_capture": test_reset_bus(1'b1);
         "reset_apb": test_reset_apb();
         "reset_tile_ctl": test_reset_tile_ctl();
+        "reset_bus_mid_cycle": test_reset_bus_mid_cycle();
+        "second_test_ring": test_second_test_ring();
+        "first_config_reset_epoch": test_first_config_reset_epoch();
+        "late_acks": test_late_acks();
+        "tile_ctl_reset_mid_test": test_tile_ctl_reset_mid_test();
+        "disagree_fault": test_disagree_fault();
         "registers": test_registers();
+        "payload_share": test_payload_share(1'b1);
+        "payload_share_noreload": test_payload_share(1'b0);
+        "reconfig_gap": test_reconfig_gap();
+        "full_rate_widest": test_full_rate_widest();
+        "end_empty_data": test_end_empty_data();
+        "width_change_excluded": test_width_change_excluded();
+        "stale_config_16": test_stale_config_16();
+        "lbist_signature": test_lbist_signature();
+        "lbist_mixed": test_lbist_mixed();
+        "owner_race": test_owner_race();
+        "diag_log": test_diag_log();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();

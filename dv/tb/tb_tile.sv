@@ -151,6 +151,13 @@ module tb_tile
     if (start_i && reset_cycles >= 3) push_record(TileResync, state, state);
   end
 
+  always @(posedge clk_i) begin
+    if (tile_resync_request[Core]) begin
+      push_record(TileResync, state, state);
+      tile_resync_request[Core] = 1'b0;
+    end
+  end
+
   // on-chip clock controller, four-phase with two functional pulses. The far-side models come
   // out of reset with the system, so power-up values on the requests pass unseen.
   always @(posedge occ_clk) begin

@@ -68,12 +68,16 @@ module tb_top
     bus.iso_ack = '0;
     bus.drain_req = '0;
     bus.occ_req = '0;
+    bus.drain_ack = '0;
+    bus.tile_rst_req = '0;
     bus.shift = '0;
     bus.scan_en[NumCores-1:0] = scan_en;
     bus.iso_req[NumCores-1:0] = iso_req;
     bus.iso_ack[NumCores-1:0] = iso_ack;
     bus.drain_req[NumCores-1:0] = drain_req;
     bus.occ_req[NumCores-1:0] = occ_req;
+    bus.drain_ack[NumCores-1:0] = drain_ack;
+    bus.tile_rst_req[NumCores-1:0] = tile_rst_req;
     bus.shift[NumCores-1:0] = shift;
   end
 
@@ -145,6 +149,12 @@ module tb_top
       .tile_rst_ack_o(tile_rst_ack[c])
     );
   end
+
+  tb_fault #(
+    .NumCores(NumCores)
+  ) u_fault (
+    .clk_i(bus.clk)
+  );
 
   tb_checks #(
     .NumCores(NumCores)
