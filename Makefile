@@ -26,7 +26,8 @@ elab-%:
 
 PATTERN_DIR := build/patterns
 PATTERN_SETS := $(PATTERN_DIR)/stream6.pat $(PATTERN_DIR)/compare6.pat \
-  $(PATTERN_DIR)/compare_xheavy4.pat $(PATTERN_DIR)/stream_noreload4.pat
+  $(PATTERN_DIR)/compare_xheavy4.pat $(PATTERN_DIR)/stream_noreload4.pat \
+  $(PATTERN_DIR)/lbist_cases.txt $(PATTERN_DIR)/diag6.pat $(PATTERN_DIR)/diag2.pat
 
 # pattern sets that the top-level bench reads
 $(PATTERN_DIR)/stream6.pat:
@@ -44,6 +45,19 @@ $(PATTERN_DIR)/compare_xheavy4.pat:
 $(PATTERN_DIR)/stream_noreload4.pat:
 	@mkdir -p $(PATTERN_DIR)
 	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode stream --mask-reload 0 --patterns 4 --seed 14 --out $@
+
+# expected LBIST signatures and pattern sets with deliberately wrong expected values
+$(PATTERN_DIR)/lbist_cases.txt:
+	@mkdir -p $(PATTERN_DIR)
+	$(PYTHON) dv/pattern/cpn_pattern.py lbist --case 5eedc0de1234:3 --case 000000000001:1 --case 800000000001:5 --case a5a5a5a5a5a5:2 --out $@
+
+$(PATTERN_DIR)/diag6.pat:
+	@mkdir -p $(PATTERN_DIR)
+	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 5 --seed 21 --wrong 1:3 --wrong 2:0 --wrong 2:31 --wrong 3:7:81 --wrong 4:12 --wrong 5:30 --out $@
+
+$(PATTERN_DIR)/diag2.pat:
+	@mkdir -p $(PATTERN_DIR)
+	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 3 --seed 22 --wrong 2:5 --wrong 3:19:ff --out $@
 
 test: $(PATTERN_SETS)
 	$(PYTHON) dv/regress.py dv/tests/regress.tsv

@@ -6,28 +6,18 @@ Each item names a failing test, a missed target or a feature not yet built, with
 Failing tests
 -------------
 
-* ``top_reset_bus_c2``: the test still expects ``in_ready_o``, ``out_valid_o``,
-  scan enable and shift to drop at the moment ``rst_ni`` falls and the first
-  APB access after the reset to be served. The specification now lets the bus
-  domain take its reset on the second or third clock edge and lets a transfer
-  in the first cycles after the reset end with PSLVERR, so the test must be
-  brought in line. It also reports an APB read started during the reset whose
-  PREADY never came, which is not yet explained.
-* ``top_reset_bus_capture_c2``: as ``top_reset_bus_c2``, with the reset inside
-  a capture window. The capture-request check of the core slice fires in the
-  edges before the reset takes effect.
-* ``top_reset_apb_c2``: expects the first write after the power-up reset to be
-  served, where the specification allows PSLVERR in the first cycles.
-* ``top_reset_tile_ctl_c2``: expects the tile requests to drop at the moment
-  ``tile_ctl_rst_ni`` falls, where the specification allows up to three clock
-  edges.
+No test of the regression list fails at present.
 
 Features not yet complete
 -------------------------
 
-* LBIST, the ownership arbiter and the diagnosis log are built in the core
-  slice, but their register windows are not built yet, so the top level ties
-  their inputs off and no top-level test reaches them.
+* Configuration staging and LAUNCH (the staging register group, the launched
+  CONFIG and empty DATA packets, their insertion at the ingress and the
+  refusals decided at the insertion point) are specified in the plan but not
+  built. The ingress marks no packet as launched yet.
+* The 16-tile measurements of the payload share and the reconfiguration gap
+  have no result yet (see the verification section for their tests).
+* Line and branch coverage, formal proofs and the layout flow are not run.
 
 Weaknesses found by the protocol models
 ---------------------------------------
