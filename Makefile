@@ -7,7 +7,7 @@ PYTHON ?= python3
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: lint elab test encode-rate ring-table-check mutants model
+.PHONY: lint elab test encode-rate ring-table-check mutants model payload-share
 
 # lint: Verilator and slang at every size
 lint: $(addprefix lint-verilator-,$(SIZES)) $(addprefix lint-slang-,$(SIZES))
@@ -61,6 +61,10 @@ $(PATTERN_DIR)/diag2.pat:
 
 test: $(PATTERN_SETS)
 	$(PYTHON) dv/regress.py dv/tests/regress.tsv
+
+# the 200-pattern payload-share runs at 16 tiles, about a quarter of an hour each
+payload-share:
+	$(PYTHON) dv/regress.py dv/tests/measure.tsv
 
 encode-rate:
 	$(PYTHON) dv/pattern/cpn_pattern.py encode-rate $(ENCODE_RATE_ARGS)
