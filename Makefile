@@ -7,7 +7,7 @@ PYTHON ?= python3
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: lint elab test encode-rate ring-table-check mutants model payload-share
+.PHONY: lint elab test encode-rate ring-table-check mutants model payload-share pattern-coverage
 
 # lint: Verilator and slang at every size
 lint: $(addprefix lint-verilator-,$(SIZES)) $(addprefix lint-slang-,$(SIZES))
@@ -65,6 +65,11 @@ test: $(PATTERN_SETS)
 # the 200-pattern payload-share runs at 16 tiles, about a quarter of an hour each
 payload-share:
 	$(PYTHON) dv/regress.py dv/tests/measure.tsv
+
+# stuck-at coverage of a 20-pattern compare set on the capture netlist
+pattern-coverage:
+	@mkdir -p $(PATTERN_DIR)
+	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 20 --seed 1 --grade --out $(PATTERN_DIR)/compare20.pat
 
 encode-rate:
 	$(PYTHON) dv/pattern/cpn_pattern.py encode-rate $(ENCODE_RATE_ARGS)

@@ -16,7 +16,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A core that joins a running test misses its first patterns. CONFIG and DATA of a new epoch arrive back to back at 16 tiles, and tile 5 needs 1,000 cycles to drain. The node does not wait for the test permit, so pattern 0 never reaches the chains, compare mode reads the missing result as a pass, and the core starts in mid-pattern once the permit comes.
      - Serious
      - Stage A holds the DATA header that activates the core until the permit is granted or refused. Isolation starts as soon as the layout is pending, and the stream sends CONFIG ahead of the last packet of the old layout, so the hold is normally zero and the 32-cycle gap is kept. A refused core is off for that epoch, is flagged, and never reads as a pass.
-     - ``join_slow_drain``, ``join_drain_timeout``, node ``join_slow`` and ``join_refuse``. Gap with CONFIG sent ahead pending.
+     - ``join_slow_drain``, ``join_drain_timeout``, node ``join_slow`` and ``join_refuse``, ``reconfig_gap`` (16 tiles, CONFIG sent ahead)
    * - S2
      - A core that leaves loses its last responses and breaks its capture handshake. The next CONFIG removes core 15 while its last shift words are still in the final frame of the old layout. The permit drops with shift words queued and the capture of the last pattern in flight.
      - Serious
@@ -46,32 +46,32 @@ The architecture was reviewed before design work by working concrete cases throu
      - Stream mode cannot keep one word per cycle. A 168-bit stream field carries 21 shift words in 5.25 bus words, and with an 8-entry queue stage B holds the stream for 7 + L cycles in every frame.
      - Moderate
      - Stream fields are limited to 64 bits and compare fields to 240 bits. The word queue has 16 entries, and the node latency L is at most 6 cycles, which is stated and checked.
-     - pending
+     - ``full_rate_widest`` (16 tiles), node ``full_rate``
    * - M2
      - Capture is hidden only when the pattern length is a multiple of the field. In compare mode with mask reload off a pattern takes 38 words, which 7-word fields do not divide, so captures fall inside fields and every node stalls.
      - Moderate
      - Mask and init words are taken during the capture, and their zero out words are released at once.
-     - pending
+     - ``payload_share`` and ``payload_share_noreload`` (16 tiles)
    * - M3
      - One register per stage cannot run at full rate. A combinational ready through 74 stages takes over 2.5 ns, and a registered ready halves the rate.
      - Moderate
      - A two-entry skid buffer is placed at every stage boundary.
-     - pending
+     - ``full_rate_widest``, node ``full_rate``, and the ready paths in ``make synth``
    * - M4
      - A test cannot end without another DATA packet. A CONFIG that turns every core off, with no DATA after it, leaves the old layout active and the tiles isolated.
      - Moderate
      - A DATA packet with a frame count of zero is legal and applies the pending layout, and LAUNCH can append one.
-     - pending
+     - ``end_empty_data`` (16 tiles)
    * - M5
      - The pattern tool and the models disagree on the number of launch-on-capture pulses. Two pulses give F(F(s)) in the tile, while the tool took F(s) from kyupy.
      - Moderate
      - The specification states two pulses, and the pattern tool simulates them as two time frames with X marks carried across.
-     - pending
+     - ``pattern_sets`` (responses against the pattern tool's two-frame simulation)
    * - M6
      - LBIST start and stream activation can both succeed in the same cycle.
      - Moderate
      - Each core slice has one owner register, set by a single arbiter with fixed priority.
-     - pending
+     - ``owner_race``
    * - M7
      - After a short bus reset an APB access is answered with an error and is still performed.
      - Moderate
@@ -86,12 +86,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - The frame-length check uses the active layout, so a layout change that shortens the frame drops the first packet of the new epoch.
      - Minor
      - The check uses the layout that the epoch of the header selects.
-     - pending
+     - node ``mismatch`` and ``relayout``, ``random_layouts``
    * - m2
      - The 16-cycle capture window leaves room for a settle of at most 2 cycles.
      - Minor
      - The default settle is 2 cycles, and the specification gives the window length for the OCC clock of the testbench.
-     - pending
+     - ``payload_share`` (capture stalls counted, none seen)
    * - R1
      - The bus reset asserts asynchronously, so signals from the bus domain into the tile controllers, which keep running on the same clock, can change between clock edges.
      - Serious
@@ -106,7 +106,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A short bus reset leaves an outstanding APB access waiting forever.
      - Serious
      - The bus reset sets a flag asynchronously. The flag is synchronized into the APB clock and held until the outstanding access has been ended with an error. The TAP is not built yet.
-     - ``reset_bus``, ``reset_bus_capture``
+     - ``reset_bus``, ``reset_bus_capture``, APB bench ``bus_reset_access``, ``bus_reset_glitch`` and ``long_bus_reset``
    * - R4
      - A LAUNCH accepted while a stream CONFIG is arriving overwrites that layout.
      - Serious
