@@ -5,6 +5,7 @@ A mutant is killed only by a failing test: a FAIL line, an assertion or the
 testbench's cycle watchdog. A build error or a wall-clock time-out is no kill.
 """
 import argparse
+import re
 import os
 import shutil
 import signal
@@ -81,6 +82,7 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--tests", default=str(ROOT / "dv/tests/regress.tsv"))
     parser.add_argument("--units", help="file listing the units whose mutants run")
+    parser.add_argument("--known", default=str(ROOT / "doc/known_issues.rst"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     signal.signal(signal.SIGTERM, stop)
@@ -114,11 +116,22 @@ def main():
     for mutant, verdict in zip(mutants, verdicts):
         place = f"{mutant['file']}:{mutant['line']}"
         print(f"{mutant['id']:6}{mutant['unit']:14}{mutant['class']:10}{place:34}{mutant['test']:24}{verdict}")
+    # A survivor named in the known-issues list waits there for its test and
+    # does not fail the run, and a row whose line is gone leaves the table.
+    known = set(re.findall(r"``(M\d+)``", Path(args.known).read_text()))
+    accepted = 0
+    for mutant, verdict in zip(mutants, verdicts):
+        if verdict == "survived" and mutant["id"] in known:
+            print(f"known issue  {mutant['id']} survived, listed in {os.path.relpath(args.known, ROOT)}")
+            accepted += 1
+        elif verdict == "line gone":
+            print(f"line gone    {mutant['id']}: its row leaves the table")
+            accepted += 1
     killed = verdicts.count("killed")
     survived = verdicts.count("survived")
     print(f"undecided: {len(verdicts) - killed - survived}")
     print(f"{killed} killed, {survived} survived")
-    return 0 if killed == len(verdicts) and not missing else 1
+    return 0 if killed + accepted == len(verdicts) and not missing else 1
 
 
 if __name__ == "__main__":

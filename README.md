@@ -17,16 +17,17 @@ Coreopsis-PSN is a packetized scan network for a chip of up to 24 cores. One 32-
 
 ## Features
 
-- Run-time bus width of 8, 16 or 32 bits, with a CRC over every frame and error flags.
+- Run-time bus width of 8, 16 or 32 bits, with a CRC over every frame, a check code on every header, SYNC search after every lane transfer, and error flags and counters.
 - Per-core field offset and width within the payload frame, applied by epoch at a frame boundary on every node at once, with stale-epoch packets dropped and flagged.
 - An 8-channel continuous-flow decompressor per core, with a 48-bit ring generator and a phase shifter driving 256 chains of 32 flops.
-- An X-masking compactor to 8 outputs, with on-chip compare and a sticky per-core fail.
+- An X-masking compactor to 8 outputs, with on-chip compare, a sticky per-core fail and a first-fail log of four entries with a fail count.
 - A shift and capture sequencer with scan-enable settle cycles and a synchronized launch-on-capture handshake to the core's clock controller.
+- Logic BIST per core, with the ring generator as a seeded PRPG, a 64-bit MISR and a signature compare, under an owner register that keeps stream tests and LBIST apart.
 - In-system test of idle tiles through drain, isolation and restore handshakes, so tiles that keep running never see scan enable or a shift pulse.
-- Configuration through an APB port and an IEEE 1149.1 TAP, staged in shadow registers.
+- Register access through an APB port and an IEEE 1149.1 TAP, with a C register header in `sw/`.
 - Between 1 and 24 cores (`NumCores`), 16 by default.
 
-The features not yet built are listed in [doc/known_issues.rst](doc/known_issues.rst). The specification starts at [doc/index.rst](doc/index.rst).
+Configuration staging with LAUNCH is not built yet. It and the other open items are listed in [doc/known_issues.rst](doc/known_issues.rst). The specification starts at [doc/index.rst](doc/index.rst).
 
 ## How to run
 
@@ -45,10 +46,17 @@ The Python pattern tool needs the packages of `dv/pattern/requirements.txt`. The
 
 ## Results
 
-Only the encoding rate has been measured so far. The other targets of the specification have no measured figure yet.
+Each figure below was measured on this tree by the make target named with it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Random cubes with 150 care bits that encode (1,000 cubes, seed 1) | at least 95% | 994 of 1,000 (99.4%) | `make encode-rate` |
+| Regression (top level at 2 and 16 cores, node, APB, Verilator runs, pattern tool and register header checks) | every test passes | 96 passed, 0 failed | `make test` |
+| Random cubes with 150 care bits that encode (1,000 cubes, seed 1) | at least 95 % | 994 of 1,000 (99.4 %), misses printed | `make encode-rate` |
+| Payload share of ingress cycles, 16 tiles, compare mode, 20 patterns, mask reload on and off | at least 97 % | 98.816 % and 98.813 %, no capture stall | `make test` (`payload_share`, `payload_share_noreload`) |
+| Largest gap from the last frame of a layout to the first frame of the next, 16 tiles, at 8, 16 and 32-bit width | at most 32 cycles, no misaligned bit | 9, 5 and 3 cycles, every bit checked | `make test` (`reconfig_gap`) |
+| Widest legal fields through 16 nodes in steady state | one word per cycle | no cycle lost over 6,652 words | `make test` (`full_rate_widest`) |
+| Stuck-at coverage of a 20-pattern compare set on the capture netlist | none set | 94.45 % | `make pattern-coverage` |
+
+The 200-pattern payload-share runs of the requirement take about a quarter of an hour each and are run by `make payload-share`, outside the regression.
 
 See tools/ for the tools that run each step.
