@@ -57,6 +57,31 @@ Ports
      - in
      - 1
      - node 0 takes the beat
+   * - ``hold_i``
+     - in
+     - 1
+     - stops the port register and word assembly while a launched packet is
+       inserted
+   * - ``insert_i``
+     - in
+     - 32 + tag
+     - launched word and tag for the framing register
+   * - ``insert_valid_i``
+     - in
+     - 1
+     - a launched beat is offered
+   * - ``insert_ready_o``
+     - out
+     - 1
+     - the framing register takes the launched beat
+   * - ``between_o``
+     - out
+     - 1
+     - the framer expects a header or is searching for SYNC
+   * - ``drained_o``
+     - out
+     - 1
+     - no beat is held between the framing register and ``beat_o``
    * - ``synced_o``
      - out
      - 1
@@ -211,8 +236,8 @@ Framing and tags
      - ``eop``, ``crc_ok`` when the check passed, ``cfg_ok`` when the packet is
        accepted
 
-Every beat carries its width. The ingress leaves ``launched`` clear and the
-verdict at none.
+Every beat carries its width. Beats taken from the bus have ``launched``
+clear, and every beat leaves the ingress with the verdict at none.
 
 A CONFIG packet is framed by its record count even when that count exceeds
 ``NumCores``, in which case it is rejected.
@@ -254,6 +279,110 @@ Each event is one cycle long and is raised once for each occurrence. The
 transfer of the bad header. The ``crc`` and ``cfg_reject`` events are raised
 when the CRC beat enters the last pipeline register, one cycle before that beat
 is offered. A CONFIG CRC failure raises ``cfg_reject`` only.
+
+Launched packets
+~~~~~~~~~~~~~~~~
+
+The launch unit (``cpn_launch``) builds the CONFIG packet written through the
+staging registers (see Registers, Configuration staging) and merges it into the
+stream at the framing register. Every launched beat has ``launched`` set and
+width 32, passes the CRC and content checks like a packet from the bus, and is
+dropped by the egress. Launched packets leave the stream of the bus unchanged.
+
+A launch goes through these steps:
+
+#. The record count is formed from the staged modes, then the CONFIG and DATA
+   headers with their check codes, one cycle each.
+#. The unit waits for a packet boundary. When the framer expects a header or is
+   searching for SYNC, ``hold_i`` is raised, so the port register keeps its
+   transfer and no word is assembled. The stages behind the framer keep moving.
+#. When ``drained_o`` shows that no beat of an earlier packet is left between
+   the framing register and ``beat_o``, and so every earlier beat has passed
+   the tracker, the launch is decided. It is refused when the tracker holds a
+   pending set, or when the launched epoch equals the tracker's active epoch.
+   A refused launch inserts nothing and releases the hold.
+#. An accepted launch sends the header, the global word, the records in
+   ascending node order and the CRC word, one per cycle, and then the empty
+   DATA header if it was asked for. The hold is released after the last word.
+#. The launch completes when its CRC beat leaves on ``beat_o``, and its
+   ``cfg_ok`` flag gives the accepted or rejected outcome.
+
+The CRC word is computed as the words leave, with the same CRC step as the
+ingress check, so the records and the CRC word need no extra cycle. When
+nothing stalls, an accepted launch holds the stream for the drain of the
+pipeline and then one cycle per launched word (at most ``NumCores`` + 4).
+
+Tracker
+~~~~~~~
+
+The tracker is the ingress's copy of the nodes' epoch rules (see Epoch
+protocol). It keeps an active epoch and a pending epoch with its frame length,
+each with a valid flag, and follows every beat that leaves on ``beat_o``,
+launched or not:
+
+.. list-table:: Tracker events
+   :header-rows: 1
+
+   * - Beat
+     - Action
+   * - CONFIG CRC beat with ``cfg_ok``, epoch not the active epoch (or no
+       active set)
+     - the packet's epoch and frame length become pending, replacing any
+       earlier pending set
+   * - DATA header whose epoch and frame length equal the pending set's
+     - the pending epoch becomes active and the pending set invalid
+   * - any other beat, including a DATA header that matches the pending epoch
+       with another frame length
+     - nothing changes
+
+Because node 0 takes the beats in the same order, the tracker holds the state
+that node 0 will have once the beats in between have reached it. A bus reset
+clears the tracker, and the launch unit together with it.
+
+.. list-table:: Launch unit ports (``cpn_launch``)
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``launch_i``
+     - in
+     - 1
+     - one-cycle request from the register file
+   * - ``append_i``
+     - in
+     - 1
+     - send the empty DATA header after the CONFIG packet
+   * - ``epoch_i``, ``frame_len_i``, ``records_i``
+     - in
+     - 4, 9, 32 per node
+     - staged values, held by the register file while the launch is
+       outstanding
+   * - ``done_o``
+     - out
+     - 1
+     - one-cycle pulse when the launch is refused or judged
+   * - ``accepted_o``, ``refused_o``, ``rejected_o``
+     - out
+     - 1 each
+     - the outcome, valid with ``done_o``
+   * - ``between_i``, ``drained_i``
+     - in
+     - 1 each
+     - from the ingress
+   * - ``hold_o``, ``insert_o``, ``insert_valid_o``
+     - out
+     - 1, 32 + tag, 1
+     - to the ingress
+   * - ``insert_ready_i``
+     - in
+     - 1
+     - the ingress takes the launched beat
+   * - ``beat_i``, ``beat_valid_i``, ``beat_ready_i``
+     - in
+     - 32 + tag, 1, 1
+     - the ingress output handshake, watched by the tracker
 
 Egress
 ------

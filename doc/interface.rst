@@ -225,3 +225,16 @@ Meeting points
    * - diagnosis log of a core
      - a ``DIAG_CTRL`` clear and a failing shift cycle in the same cycle
      - the failing cycle is kept as entry 0 with a count of 1
+   * - ingress insertion point
+     - a ``LAUNCH`` write while a stream CONFIG packet is partly through the
+       ingress
+     - the launch waits until the packet has left the ingress and is then
+       decided. It is refused when the packet was accepted with an epoch other
+       than the active one, because that layout is then pending.
+   * - staging registers
+     - a write to ``0x100`` to ``0x1FC`` while a launch is outstanding
+     - not performed, error. The launch uses the values it found.
+   * - ``LAUNCH``
+     - a second ``LAUNCH`` write while the first is outstanding
+     - the second is not performed, answers with an error and sets ``ERR``
+       bit 10. The first completes normally.

@@ -11,10 +11,6 @@ No test of the regression list fails at present.
 Features not yet complete
 -------------------------
 
-* Configuration staging and LAUNCH (the staging register group, the launched
-  CONFIG and empty DATA packets, their insertion at the ingress and the
-  refusals decided at the insertion point) are specified in the plan but not
-  built. The ingress marks no packet as launched yet.
 * The 16-tile measurements of the payload share and the reconfiguration gap
   have no result yet (see the verification section for their tests).
 * Line and branch coverage, formal proofs and the layout flow are not run.

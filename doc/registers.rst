@@ -11,9 +11,9 @@ Register map
 ------------
 
 The global registers start at ``0x000``. Each core ``c`` (0 to ``NumCores`` - 1)
-has a window of ``0x100`` bytes at ``0x400 + 0x100 * c``. In the table below,
-``n`` numbers the diagnosis entries (0 to 3) and ``k`` the LBIST mask words (0
-to 7).
+has a window of ``0x100`` bytes at ``0x400 + 0x100 * c``. The configuration
+staging group sits at ``0x100``. In the table below, ``n`` numbers the
+diagnosis entries (0 to 3) and ``k`` the LBIST mask words (0 to 7).
 
 .. list-table:: Register map
    :header-rows: 1
@@ -54,6 +54,26 @@ to 7).
      - ``EPOCH``
      - RO
      - ``0x00000000``
+   * - ``0x100``
+     - ``STAGE_EPOCH``
+     - RW
+     - ``0x00000000``
+   * - ``0x104``
+     - ``STAGE_FRAME``
+     - RW
+     - ``0x00000000``
+   * - ``0x108``
+     - ``LAUNCH``
+     - W
+     - ``0x00000000``
+   * - ``0x10C``
+     - ``LAUNCH_STATUS``
+     - RO
+     - ``0x00000000``
+   * - ``0x140 + 4 * c``
+     - ``STAGE_RECORD(c)``
+     - RW
+     - node field ``c``, other bits zero
    * - ``0x400 + 0x100 * c``
      - ``CORE_STATUS(c)``
      - mixed
@@ -115,8 +135,9 @@ to 7).
      - RW, idle core only
      - ``0xFFFFFFFF``
 
-Every other address is unmapped. This includes unaligned addresses, every
-offset in the global area from ``0x020`` to ``0x3FC``, the offsets ``0x50`` to
+Every other address is unmapped. This includes unaligned addresses, the global
+offsets ``0x020`` to ``0x0FC``, ``0x110`` to ``0x13C`` and ``0x140 + 4 *
+NumCores`` to ``0x3FC``, the offsets ``0x50`` to
 ``0x5C`` and ``0x80`` to ``0xFC`` of a core window, and every window with ``c``
 equal to or above ``NumCores``. Reserved bits read as zero and writes to them are
 ignored. A write to a read-only register is ignored and completes without an
@@ -201,8 +222,12 @@ describes.
    * - 9
      - ``LBIST_REFUSED``
      - read-only OR of bit 4 (``LBIST_REFUSED``) of every ``CORE_STATUS(c)``
+   * - 10
+     - ``LAUNCH_REFUSED``
+     - a launch refused at the ingress, or a ``LAUNCH`` write refused because
+       a launch is outstanding
 
-Bits 6:0 are sticky. Each is set by a one-cycle event from the stream and is
+Bits 6:0 and 10 are sticky. Each is set by a one-cycle event and is
 cleared by writing 1 to it. When an event and a clearing write meet in the
 same cycle the bit stays set, so no event is lost. Bits 9:7 follow the
 per-core bits one cycle later and are cleared only by clearing those.
@@ -213,11 +238,11 @@ per-core bits one cycle later and are cleared only by clearing those.
    * - Bits
      - Field
      - Meaning
-   * - 9:0
+   * - 10:0
      - ``ENABLE``
      - one enable per bit of ``ERR``
 
-``irq_o`` is the registered OR of ``ERR[9:0]`` ANDed with ``IRQ_EN[9:0]``. It
+``irq_o`` is the registered OR of ``ERR[10:0]`` ANDed with ``IRQ_EN[10:0]``. It
 rises one cycle after an enabled bit is set (two cycles for bits 9:7) and
 falls one cycle after the last enabled bit is cleared (two cycles for bits
 9:7). Enabling bit 8 gives an interrupt at the end of every LBIST run.
@@ -254,6 +279,118 @@ clear, so the counter then reads 1.
    * - 12
      - ``PENDING_VALID``
      - node 0 has a pending set
+
+Configuration staging
+---------------------
+
+The staging group holds one CONFIG packet's content. A write of 1 to
+``LAUNCH`` builds that packet and hands it to the ingress, which inserts it
+into the stream at the next packet boundary (see Bus port, Launched packets).
+Its epoch is ``STAGE_EPOCH`` with bit 3 set, which names the registers as the
+source of the layout.
+
+.. list-table:: ``STAGE_EPOCH``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``EPOCH``
+     - epoch bits 2:0 of the launched packets. Bit 3 is set by the hardware.
+
+.. list-table:: ``STAGE_FRAME``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 8:0
+     - ``FRAME_LEN``
+     - frame length in payload words, less one
+
+.. list-table:: ``STAGE_RECORD(c)``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:27
+     - ``NODE``
+     - reads as ``c``. Writes are ignored.
+   * - 26:25
+     - ``MODE``
+     - 0 for no record (core off), 1 stream, 2 compare. 3 is sent as it is
+       and makes the ingress reject the packet.
+   * - 24
+     - ``MASK_RELOAD``
+     - as in the CONFIG record
+   * - 21:8
+     - ``OFFSET``
+     - as in the CONFIG record
+   * - 7:0
+     - ``WIDTH``
+     - as in the CONFIG record
+
+.. list-table:: ``LAUNCH``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``LAUNCH``
+     - writing 1 starts a launch. Reads as 0.
+   * - 1
+     - ``APPEND_DATA``
+     - with ``LAUNCH``, an empty DATA packet (frame count 0, the same epoch and
+       frame length) follows the CONFIG packet, so the layout becomes active
+       at once
+
+.. list-table:: ``LAUNCH_STATUS``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``OUTSTANDING``
+     - a launch has been written and is not yet decided or judged
+   * - 1
+     - ``ACCEPTED``
+     - the last launch was inserted and the ingress accepted its CONFIG packet
+   * - 2
+     - ``REFUSED``
+     - the last launch was refused and nothing was inserted
+   * - 3
+     - ``REJECTED``
+     - the last launch was inserted and the ingress rejected its CONFIG packet
+       (content check)
+
+Bits 3:1 describe the last launch that completed and change only when
+``OUTSTANDING`` falls, so exactly one of them is set after the first launch.
+
+The launched CONFIG packet is a header with its check code, the global word
+with ``FRAME_LEN``, one record for each core whose ``MODE`` is not 0 in
+ascending node order, and the CRC word. Launch rules:
+
+* ``OUTSTANDING`` is set by the ``LAUNCH`` write and cleared when the ingress
+  refuses the launch or when the launched CONFIG packet's CRC beat leaves the
+  ingress with its verdict.
+* The launch is decided at the ingress at the first packet boundary after the
+  write. It is refused when the ingress's copy of the epoch state holds a
+  pending layout, or when the launched epoch equals the active epoch. A
+  refusal sets ``ERR`` bit 10 and ``REFUSED``.
+* While ``OUTSTANDING`` is set, a write to any address from ``0x100`` to
+  ``0x1FC`` is refused with an error and not performed. A refused ``LAUNCH``
+  write with bit 0 set also sets ``ERR`` bit 10. Reads are always answered.
+* A content failure of the launched packet sets ``ERR`` bit 2
+  (``CFG_REJECT``) and ``REJECTED``. The nodes commit nothing.
+* A stream CONFIG packet that arrives later replaces a launched pending layout,
+  as it replaces any pending layout. The change is seen in ``EPOCH``.
+* A bus reset clears the staging registers, ``LAUNCH_STATUS`` and an
+  outstanding launch. A launched packet cut by the reset is lost with the rest
+  of the ingress contents.
 
 Core registers
 --------------
@@ -432,6 +569,9 @@ every access it takes exactly once, in the order the accesses were taken.
      - not performed, error
    * - write of an LBIST run register of a core that is not idle
      - not performed, error, ``WRITE_REFUSED`` set
+   * - write of the staging group while a launch is outstanding
+     - not performed, error. ``ERR`` bit 10 set when it is a ``LAUNCH``
+       write with bit 0 set.
    * - read or write of an unmapped address
      - not performed, error, read data zero
    * - any access while the bus domain is in reset, or cut by a bus reset

@@ -18,6 +18,7 @@ rtl/bus/cpn_crc32.sv
 rtl/bus/cpn_gearbox.sv
 rtl/bus/cpn_framer.sv
 rtl/bus/cpn_cfg_check.sv
+rtl/bus/cpn_launch.sv
 rtl/bus/cpn_ingress.sv
 rtl/bus/cpn_egress.sv
 
@@ -46,6 +47,7 @@ rtl/tile/cpn_tile_ctl.sv
 rtl/regs/cpn_apb_if.sv
 rtl/regs/cpn_reg_arb.sv
 rtl/regs/cpn_reg_core.sv
+rtl/regs/cpn_reg_stage.sv
 rtl/regs/cpn_regs.sv
 
 // tap

@@ -10,6 +10,19 @@
 #define CPN_STALE_CNT               0x014u
 #define CPN_CRC_CNT                 0x018u
 #define CPN_EPOCH                   0x01Cu
+#define CPN_STAGE_EPOCH             0x100u
+#define CPN_STAGE_FRAME             0x104u
+#define CPN_LAUNCH                  0x108u
+#define CPN_LAUNCH_STATUS           0x10Cu
+#define CPN_STAGE_RECORD(n)         (0x140u + 4u * (unsigned)(n))
+#define CPN_ERR_LAUNCH_REFUSED      0x00000400u
+#define CPN_STAGE_EPOCH_MASK        0x00000007u
+#define CPN_LAUNCH_START            0x00000001u
+#define CPN_LAUNCH_APPEND_DATA      0x00000002u
+#define CPN_LAUNCH_STATUS_OUTSTANDING 0x00000001u
+#define CPN_LAUNCH_STATUS_ACCEPTED  0x00000002u
+#define CPN_LAUNCH_STATUS_REFUSED   0x00000004u
+#define CPN_LAUNCH_STATUS_REJECTED  0x00000008u
 
 #define CPN_CORE_BASE               0x400u
 #define CPN_CORE_STRIDE             0x100u
@@ -65,7 +78,7 @@
 #define CPN_ERR_LBIST_DONE          0x00000100u
 #define CPN_ERR_LBIST_REFUSED       0x00000200u
 #define CPN_ERR_W1C_MASK            0x0000007Fu
-#define CPN_IRQ_EN_MASK             0x000003FFu
+#define CPN_IRQ_EN_MASK             0x000007FFu
 
 /* STALE_CNT and CRC_CNT */
 #define CPN_COUNT_MASK              0x0000FFFFu

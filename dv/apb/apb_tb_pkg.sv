@@ -101,7 +101,7 @@ package apb_tb_pkg;
     int unsigned num_cores;
     logic [1:0] lanes;
     logic [6:0] err;
-    logic [9:0] irq_en;
+    logic [10:0] irq_en;
     logic [15:0] stale_count;
     logic [15:0] crc_count;
     logic [12:0] epoch;
@@ -140,15 +140,19 @@ package apb_tb_pkg;
         return core < num_cores && (offset == CoreStatusOffset || offset == CoreSettleOffset ||
                                     run_register(addr));
       end
-      return addr <= AddrEpoch;
+      return addr <= AddrEpoch || run_register(addr);
     endfunction
 
-    // the LBIST, diagnosis and mask registers of a core window, which this
-    // bench does not model and never accesses
+    // the configuration staging group and the LBIST, diagnosis and mask
+    // registers of a core window, which this bench does not model and never
+    // accesses
     function bit run_register(logic [12:0] addr);
       int unsigned core;
       logic [7:0] offset;
-      if (addr[1:0] != 2'b00 || !is_core(addr, core, offset) || core >= num_cores) return 0;
+      if (addr[1:0] != 2'b00) return 0;
+      if (addr >= 13'h100 && addr <= 13'h10C) return 1;
+      if (addr >= 13'h140 && addr < 13'h140 + 13'(4 * num_cores)) return 1;
+      if (!is_core(addr, core, offset) || core >= num_cores) return 0;
       return (offset >= 8'h08 && offset <= 8'h4C) || (offset >= 8'h60 && offset <= 8'h7C);
     endfunction
 
@@ -165,7 +169,7 @@ package apb_tb_pkg;
         AddrCtrl: return '0;
         AddrWidth: return {30'h0, lanes};
         AddrErr: return {24'h0, core_error(), err};
-        AddrIrqEn: return {22'h0, irq_en};
+        AddrIrqEn: return {21'h0, irq_en};
         AddrStaleCnt: return {16'h0, stale_count};
         AddrCrcCnt: return {16'h0, crc_count};
         AddrEpoch: return {19'h0, epoch};
@@ -203,7 +207,7 @@ package apb_tb_pkg;
         end
         AddrWidth: lanes = data[1:0];
         AddrErr: err &= ~data[6:0];
-        AddrIrqEn: irq_en = data[9:0];
+        AddrIrqEn: irq_en = data[10:0];
         default: ;
       endcase
     endfunction

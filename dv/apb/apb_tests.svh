@@ -115,7 +115,7 @@
     write_reg(AddrWidth, 32'h2);
 
     // unmapped, including unaligned aliases of mapped registers
-    unmapped = {13'h001, 13'h002, 13'h003, 13'h00A, 13'h011, 13'h01D, 13'h020, 13'h024, 13'h100,
+    unmapped = {13'h001, 13'h002, 13'h003, 13'h00A, 13'h011, 13'h01D, 13'h020, 13'h024, 13'h120,
                 13'h200, 13'h3FC, 13'h401, 13'h405, 13'h406, 13'h450, 13'h45C, 13'h480, 13'h4FC,
                 13'h501, 13'h507, 13'h550, 13'h5FC, 13'h600, 13'h604, 13'h700, 13'h704, 13'h1F00,
                 13'h1F04, 13'h1FFC};

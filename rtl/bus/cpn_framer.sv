@@ -11,8 +11,12 @@ module cpn_framer
     input logic               word_done_i,
     input width_e             width_i,
 
+    input beat_t insert_i,
+    input logic  insert_valid_i,
+
     output logic synced_o,
     output logic boundary_o,
+    output logic between_o,
     output logic header_error_o,
 
     output beat_t beat_o,
@@ -198,6 +202,7 @@ module cpn_framer
 
   assign synced_o   = (state_q != StUnsync);
   assign boundary_o = (state_d == StUnsync) || (state_d == StHeader);
+  assign between_o  = (state_q == StUnsync) || (state_q == StHeader);
 
   // framing state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,15 +223,17 @@ module cpn_framer
     end
   end
 
-  // Register-built packets are to be merged at this register, between two
-  // packets of the stream, so the checks behind it see both sources alike.
+  // Launched packets are merged at this register, between two packets of the
+  // stream, so the checks behind it see both sources alike.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
       beat_q <= '0;
     end else if (advance_i) begin
-      beat_valid_q <= emit;
-      if (emit) begin
+      beat_valid_q <= emit || insert_valid_i;
+      if (insert_valid_i) begin
+        beat_q <= insert_i;
+      end else if (emit) begin
         beat_q.tag  <= tag;
         beat_q.data <= word_i;
       end
@@ -251,6 +258,7 @@ module cpn_framer
   `CPN_ASSERT(FramerSyncWord,
               beat_valid_q && beat_q.tag.kind == BeatSync |-> beat_q.data == SyncWord, clk_i,
               rst_ni)
+  `CPN_ASSERT(FramerInsertBetween, insert_valid_i |-> between_o && !word_done_i, clk_i, rst_ni)
   `CPN_ASSERT(FramerErrorOnlyAtHeader, header_error_o |-> state_q == StHeader, clk_i, rst_ni)
 
 endmodule

@@ -18,16 +18,28 @@ module cpn_ingress
     output logic  beat_valid_o,
     input  logic  beat_ready_i,
 
+    // launched packets
+    input  logic  hold_i,
+    input  beat_t insert_i,
+    input  logic  insert_valid_i,
+    output logic  insert_ready_o,
+    output logic  between_o,
+    output logic  drained_o,
+
     output logic        synced_o,
     output stream_evt_t evt_o
 );
 
   // The whole pipeline moves in step and stops only when the output skid
-  // buffer is full. The skid ready is a register, so the stall is too.
+  // buffer is full. The skid ready is a register, so the stall is too. While a
+  // launch holds the stream, the port and the framer input stop and the stages
+  // behind the framer keep moving.
   logic advance;
+  logic stream_advance;
   logic out_ready;
 
   assign advance = out_ready;
+  assign stream_advance = advance && !hold_i;
 
   // port register
   logic             enable_q;
@@ -41,7 +53,7 @@ module cpn_ingress
       lanes_valid_q <= 1'b0;
     end else begin
       enable_q <= 1'b1;
-      if (advance) begin
+      if (stream_advance) begin
         lanes_valid_q <= in_valid_i && enable_q;
         if (in_valid_i && enable_q) begin
           lanes_q <= in_data_i;
@@ -50,7 +62,7 @@ module cpn_ingress
     end
   end
 
-  assign in_ready_o = enable_q && advance;
+  assign in_ready_o = enable_q && stream_advance;
 
   // lanes to words and framing
   logic               take;
@@ -63,7 +75,7 @@ module cpn_ingress
   beat_t              framed_beat;
   logic               framed_valid;
 
-  assign take = lanes_valid_q && advance;
+  assign take = lanes_valid_q && stream_advance;
 
   cpn_gearbox u_gearbox (
       .clk_i      (clk_i),
@@ -85,14 +97,18 @@ module cpn_ingress
       .word_i        (word),
       .word_done_i   (word_done),
       .width_i       (word_width),
+      .insert_i      (insert_i),
+      .insert_valid_i(insert_valid_i),
       .synced_o      (synced),
       .boundary_o    (boundary),
+      .between_o     (between_o),
       .header_error_o(header_error),
       .beat_o        (framed_beat),
       .beat_valid_o  (framed_valid)
   );
 
   assign synced_o = synced;
+  assign insert_ready_o = advance;
 
   // frame and packet crc
   logic             crc_restart;
@@ -214,6 +230,8 @@ module cpn_ingress
       .out_ready_i(beat_ready_i)
   );
 
+  assign drained_o = !framed_valid && !checked_valid_q && !out_valid_q && !beat_valid_o;
+
   // handshakes
   `CPN_ASSERT(IngressNoReadyInReset, !rst_ni |-> !in_ready_o, clk_i, 1'b1)
   `CPN_ASSERT(IngressNoValidInReset, !rst_ni |-> !beat_valid_o, clk_i, 1'b1)
@@ -225,7 +243,11 @@ module cpn_ingress
 
   assign out_tag = beat_o.tag;
 
-  `CPN_ASSERT(IngressNotLaunched, beat_valid_o |-> !out_tag.launched, clk_i, rst_ni)
+  `CPN_ASSERT(IngressInsertHeld, insert_valid_i |-> hold_i, clk_i, rst_ni)
+  `CPN_ASSERT(
+      IngressLaunchedKinds,
+      beat_valid_o && out_tag.launched |-> out_tag.kind inside {BeatHeader, BeatConfig, BeatCrc},
+      clk_i, rst_ni)
   `CPN_ASSERT(IngressNoVerdict, beat_valid_o |-> out_tag.verdict == VerdictNone, clk_i, rst_ni)
   `CPN_ASSERT(IngressWidthLegal, beat_valid_o |-> out_tag.width != WidthRsvd, clk_i, rst_ni)
   `CPN_ASSERT(IngressEopKinds,

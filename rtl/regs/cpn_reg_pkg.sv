@@ -17,6 +17,16 @@ package cpn_reg_pkg;
   localparam logic [RegAddrW-1:0] OffsetCrcCnt = 13'h018;
   localparam logic [RegAddrW-1:0] OffsetEpoch = 13'h01C;
 
+  // staging group
+  localparam logic [RegAddrW-1:0] StagingBase = 13'h100;
+  localparam logic [RegAddrW-1:0] StagingEnd = 13'h200;
+  localparam logic [RegAddrW-1:0] OffsetStageEpoch = 13'h100;
+  localparam logic [RegAddrW-1:0] OffsetStageFrame = 13'h104;
+  localparam logic [RegAddrW-1:0] OffsetLaunch = 13'h108;
+  localparam logic [RegAddrW-1:0] OffsetLaunchStatus = 13'h10C;
+  localparam logic [RegAddrW-1:0] OffsetStageRecord = 13'h140;
+  localparam int unsigned StageRecordStride = 4;
+
   // core windows
   localparam logic [RegAddrW-1:0] CoreWindowBase = 13'h400;
   localparam int unsigned CoreWindowShift = 8;
@@ -48,7 +58,8 @@ package cpn_reg_pkg;
   localparam int unsigned ErrSummaryBit = 7;
   localparam int unsigned ErrLbistDoneBit = 8;
   localparam int unsigned ErrLbistRefusedBit = 9;
-  localparam int unsigned ErrW = 10;
+  localparam int unsigned ErrLaunchRefusedBit = 10;
+  localparam int unsigned ErrW = 11;
 
   // STALE_CNT and CRC_CNT
   localparam int unsigned CounterW = 16;
@@ -58,6 +69,15 @@ package cpn_reg_pkg;
   localparam int unsigned EpochActiveValidBit = 4;
   localparam int unsigned EpochPendingLsb = 8;
   localparam int unsigned EpochPendingValidBit = 12;
+
+  // STAGE_EPOCH, LAUNCH and LAUNCH_STATUS
+  localparam int unsigned StageEpochW = EpochW - 1;
+  localparam int unsigned LaunchBit = 0;
+  localparam int unsigned LaunchAppendBit = 1;
+  localparam int unsigned LaunchOutstandingBit = 0;
+  localparam int unsigned LaunchAcceptedBit = 1;
+  localparam int unsigned LaunchRefusedBit = 2;
+  localparam int unsigned LaunchRejectedBit = 3;
 
   // CORE_STATUS
   localparam int unsigned StatusFailBit = 0;
@@ -103,8 +123,18 @@ package cpn_reg_pkg;
     SelDiagCount        = 5'd20,
     SelDiagEntryA       = 5'd21,
     SelDiagEntryB       = 5'd22,
-    SelLbistMask        = 5'd23
+    SelLbistMask        = 5'd23,
+    SelStageEpoch       = 5'd24,
+    SelStageFrame       = 5'd25,
+    SelLaunch           = 5'd26,
+    SelLaunchStatus     = 5'd27,
+    SelStageRecord      = 5'd28
   } reg_sel_e;
+
+  // registers frozen while a launch is outstanding
+  function automatic logic staging_group(input reg_sel_e sel);
+    return sel inside {SelStageEpoch, SelStageFrame, SelLaunch, SelLaunchStatus, SelStageRecord};
+  endfunction
 
   // registers of a core window that only an idle core accepts
   function automatic logic core_guarded(input reg_sel_e sel);

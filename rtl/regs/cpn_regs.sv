@@ -56,6 +56,17 @@ module cpn_regs
     input  logic        [NumCores-1:0][  DiagCountW-1:0] diag_fail_count_i,
     output logic        [NumCores-1:0]                   diag_clear_o,
 
+    // configuration launch
+    output logic                        launch_o,
+    output logic                        launch_append_o,
+    output logic        [   EpochW-1:0] launch_epoch_o,
+    output logic        [FrameLenW-1:0] launch_frame_len_o,
+    output cfg_record_t [ NumCores-1:0] launch_records_o,
+    input  logic                        launch_done_i,
+    input  logic                        launch_accepted_i,
+    input  logic                        launch_refused_i,
+    input  logic                        launch_rejected_i,
+
     output logic irq_o
 );
 
@@ -65,6 +76,8 @@ module cpn_regs
                                                          DiagEntries * DiagEntryStride);
   localparam logic [OffsetW-1:0] LbistMaskEnd = OffsetW'(OffsetLbistMask +
                                                          LbistMaskWords * LbistMaskStride);
+  localparam logic [RegAddrW-1:0] StageRecordEnd = RegAddrW'(OffsetStageRecord +
+                                                             NumCores * StageRecordStride);
 
   typedef struct packed {
     logic                  valid;
@@ -107,6 +120,7 @@ module cpn_regs
   logic     [   OffsetW-1:0] offset;
   logic     [   OffsetW-1:0] entry_offset;
   logic     [   OffsetW-1:0] mask_offset;
+  logic     [  RegAddrW-1:0] record_offset;
   logic                      aligned;
 
   assign window = arb_req.addr[RegAddrW-1:CoreWindowShift];
@@ -114,6 +128,7 @@ module cpn_regs
   assign offset = arb_req.addr[OffsetW-1:0];
   assign entry_offset = offset - OffsetDiagEntry;
   assign mask_offset = offset - OffsetLbistMask;
+  assign record_offset = arb_req.addr - OffsetStageRecord;
   assign aligned = (offset[1:0] == 2'b00);
 
   always_comb begin
@@ -126,15 +141,24 @@ module cpn_regs
     dec_d.sel   = SelNone;
     if (window < FirstCoreWindow) begin
       unique case (arb_req.addr)
-        OffsetId:       dec_d.sel = SelId;
-        OffsetCtrl:     dec_d.sel = SelCtrl;
-        OffsetWidth:    dec_d.sel = SelWidth;
-        OffsetErr:      dec_d.sel = SelErr;
-        OffsetIrqEn:    dec_d.sel = SelIrqEn;
-        OffsetStaleCnt: dec_d.sel = SelStaleCnt;
-        OffsetCrcCnt:   dec_d.sel = SelCrcCnt;
-        OffsetEpoch:    dec_d.sel = SelEpoch;
-        default:        dec_d.sel = SelNone;
+        OffsetId:           dec_d.sel = SelId;
+        OffsetCtrl:         dec_d.sel = SelCtrl;
+        OffsetWidth:        dec_d.sel = SelWidth;
+        OffsetErr:          dec_d.sel = SelErr;
+        OffsetIrqEn:        dec_d.sel = SelIrqEn;
+        OffsetStaleCnt:     dec_d.sel = SelStaleCnt;
+        OffsetCrcCnt:       dec_d.sel = SelCrcCnt;
+        OffsetEpoch:        dec_d.sel = SelEpoch;
+        OffsetStageEpoch:   dec_d.sel = SelStageEpoch;
+        OffsetStageFrame:   dec_d.sel = SelStageFrame;
+        OffsetLaunch:       dec_d.sel = SelLaunch;
+        OffsetLaunchStatus: dec_d.sel = SelLaunchStatus;
+        default: begin
+          if (aligned && arb_req.addr >= OffsetStageRecord && arb_req.addr < StageRecordEnd) begin
+            dec_d.sel   = SelStageRecord;
+            dec_d.index = NodeIdW'(record_offset >> $clog2(StageRecordStride));
+          end
+        end
       endcase
     end else if (32'(core_index) < NumCores) begin
       unique case (offset)
@@ -177,6 +201,7 @@ module cpn_regs
   logic                              summary_q;
   logic                              lbist_done_summary_q;
   logic                              lbist_refused_summary_q;
+  logic                              launch_refused_q;
   logic   [     ErrW-1:0]            irq_en_q;
   logic   [ CounterW-1:0]            stale_count_q;
   logic   [ CounterW-1:0]            crc_count_q;
@@ -186,6 +211,10 @@ module cpn_regs
   logic                              width_refused;
   logic                              core_locked;
   logic                              core_refused;
+  logic                              stage_refused;
+  logic                              launch_collision;
+  logic                              launch_outstanding;
+  logic   [    WordW-1:0]            stage_rdata;
   logic                              refused;
   logic                              access_err;
   logic                              perform;
@@ -210,11 +239,16 @@ module cpn_regs
   )-1:0] == WidthRsvd);
   assign core_locked = |(core_hit & core_locked_each);
   assign core_refused = dec_q.write && core_guarded(dec_q.sel) && core_locked;
-  assign refused = width_refused | core_refused;
+  assign stage_refused = dec_q.write && staging_group(dec_q.sel) && launch_outstanding;
+  assign launch_collision = dec_q.valid && stage_refused && (dec_q.sel == SelLaunch) &&
+                            dec_q.wdata[LaunchBit];
+  assign refused = width_refused | core_refused | stage_refused;
   assign access_err = (dec_q.sel == SelNone) | refused;
   assign perform = dec_q.valid & dec_q.write & ~access_err;
   assign evt_bits = evt_i;
-  assign err_word = {lbist_refused_summary_q, lbist_done_summary_q, summary_q, err_q};
+  assign err_word = {
+    launch_refused_q, lbist_refused_summary_q, lbist_done_summary_q, summary_q, err_q
+  };
   assign counter_clear = perform & (dec_q.sel == SelCtrl) & dec_q.wdata[CtrlCounterClearBit];
 
   always_comb begin
@@ -239,7 +273,7 @@ module cpn_regs
         rdata[EpochPendingLsb+:EpochW] = pending_i.epoch;
         rdata[EpochPendingValidBit] = pending_i.valid;
       end
-      default:     rdata = core_word;
+      default:     rdata = staging_group(dec_q.sel) ? stage_rdata : core_word;
     endcase
   end
 
@@ -293,6 +327,43 @@ module cpn_regs
       err_q <= (err_q & ~err_clear) | evt_bits;
     end
   end
+
+  // the launch refusals, sticky like the stream events
+  logic launch_refused_clear;
+
+  assign launch_refused_clear = perform && (dec_q.sel == SelErr) && dec_q.wdata[ErrLaunchRefusedBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_refused_q <= 1'b0;
+    end else begin
+      launch_refused_q <= (launch_refused_q && !launch_refused_clear) || launch_collision ||
+                          (launch_done_i && launch_refused_i);
+    end
+  end
+
+  // staging group
+  cpn_reg_stage #(
+      .NumCores(NumCores)
+  ) u_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sel_i        (dec_q.sel),
+      .index_i      (dec_q.index),
+      .write_i      (perform && staging_group(dec_q.sel)),
+      .wdata_i      (dec_q.wdata),
+      .rdata_o      (stage_rdata),
+      .outstanding_o(launch_outstanding),
+      .launch_o     (launch_o),
+      .append_o     (launch_append_o),
+      .epoch_o      (launch_epoch_o),
+      .frame_len_o  (launch_frame_len_o),
+      .records_o    (launch_records_o),
+      .done_i       (launch_done_i),
+      .accepted_i   (launch_accepted_i),
+      .refused_i    (launch_refused_i),
+      .rejected_i   (launch_rejected_i)
+  );
 
   // event counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -378,6 +449,8 @@ module cpn_regs
   `CPN_ASSERT(RegsCoreHitOne, $onehot0(core_hit), clk_i, rst_ni)
   `CPN_ASSERT(RegsLockedRefused, dec_q.valid && dec_q.write && core_guarded(dec_q.sel
                                  ) && core_locked |-> access_err, clk_i, rst_ni)
+  `CPN_ASSERT(RegsStageRefused, dec_q.valid && stage_refused |-> access_err && !perform, clk_i,
+              rst_ni)
   `CPN_ASSERT_KNOWN(RegsIrqKnown, irq_o, clk_i, rst_ni)
 
 endmodule

@@ -131,6 +131,22 @@ module cpn_top
   logic        [NumCores-1:0][DiagCountW-1:0]              diag_fail_count;
   logic        [NumCores-1:0]                              diag_clear;
 
+  logic                                 launch;
+  logic                                 launch_append;
+  logic        [EpochW-1:0]             launch_epoch;
+  logic        [FrameLenW-1:0]          launch_frame_len;
+  cfg_record_t [NumCores-1:0]           launch_records;
+  logic                                 launch_done;
+  logic                                 launch_accepted;
+  logic                                 launch_refused;
+  logic                                 launch_rejected;
+  logic                                 launch_hold;
+  beat_t                                launch_beat;
+  logic                                 launch_beat_valid;
+  logic                                 launch_beat_ready;
+  logic                                 ingress_between;
+  logic                                 ingress_drained;
+
   cpn_apb_if u_apb_if (
     .pclk_i       (pclk_i),
     .presetn_i    (presetn_i),
@@ -191,6 +207,15 @@ module cpn_top
     .diag_entries_i   (diag_entries),
     .diag_fail_count_i(diag_fail_count),
     .diag_clear_o     (diag_clear),
+    .launch_o           (launch),
+    .launch_append_o    (launch_append),
+    .launch_epoch_o     (launch_epoch),
+    .launch_frame_len_o (launch_frame_len),
+    .launch_records_o   (launch_records),
+    .launch_done_i      (launch_done),
+    .launch_accepted_i  (launch_accepted),
+    .launch_refused_i   (launch_refused),
+    .launch_rejected_i  (launch_rejected),
     .irq_o            (irq_o)
   );
 
@@ -240,8 +265,40 @@ module cpn_top
     .beat_o       (ring_beat[0]),
     .beat_valid_o (ring_valid[0]),
     .beat_ready_i (ring_ready[0]),
+    .hold_i         (launch_hold),
+    .insert_i       (launch_beat),
+    .insert_valid_i (launch_beat_valid),
+    .insert_ready_o (launch_beat_ready),
+    .between_o      (ingress_between),
+    .drained_o      (ingress_drained),
     .synced_o     (),
     .evt_o        (ingress_evt)
+  );
+
+  // configuration launch
+  cpn_launch #(
+    .NumCores(NumCores)
+  ) u_launch (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_bus_n),
+    .launch_i       (launch),
+    .append_i       (launch_append),
+    .epoch_i        (launch_epoch),
+    .frame_len_i    (launch_frame_len),
+    .records_i      (launch_records),
+    .done_o         (launch_done),
+    .accepted_o     (launch_accepted),
+    .refused_o      (launch_refused),
+    .rejected_o     (launch_rejected),
+    .between_i      (ingress_between),
+    .drained_i      (ingress_drained),
+    .hold_o         (launch_hold),
+    .insert_o       (launch_beat),
+    .insert_valid_o (launch_beat_valid),
+    .insert_ready_i (launch_beat_ready),
+    .beat_i         (ring_beat[0]),
+    .beat_valid_i   (ring_valid[0]),
+    .beat_ready_i   (ring_ready[0])
   );
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
