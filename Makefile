@@ -7,7 +7,7 @@ PYTHON ?= python3
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: lint elab test encode-rate ring-table-check mutants model payload-share pattern-coverage
+.PHONY: lint elab test encode-rate ring-table-check mutants model payload-share formal coverage pattern-coverage
 
 # lint: Verilator and slang at every size
 lint: $(addprefix lint-verilator-,$(SIZES)) $(addprefix lint-slang-,$(SIZES))
@@ -71,6 +71,10 @@ pattern-coverage:
 	@mkdir -p $(PATTERN_DIR)
 	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 20 --seed 1 --grade --out $(PATTERN_DIR)/compare20.pat
 
+# line and branch coverage of the RTL in Verilator, outside CI
+coverage: $(PATTERN_SETS)
+	$(PYTHON) dv/coverage.py dv/tests/coverage.tsv --out build/cov
+
 encode-rate:
 	$(PYTHON) dv/pattern/cpn_pattern.py encode-rate $(ENCODE_RATE_ARGS)
 
@@ -83,3 +87,7 @@ mutants:
 # protocol models, outside CI
 model:
 	dv/murphi/run.sh build/model
+
+# formal proofs of the stage wrappers, the owner arbiter and the handshake
+formal:
+	$(PYTHON) formal/run.py build/formal

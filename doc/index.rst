@@ -22,6 +22,7 @@ Coreopsis-PSN is a packetized scan network that carries compressed scan data bet
    budgets
    verification
    protocol_models
+   formal
    node_tb
    apb_tb
    pattern_tool

@@ -1,0 +1,200 @@
+Formal proofs
+=============
+
+Four blocks are proved with SymbiYosys at small sizes: the flop FIFO and the
+skid buffer placed at every stage boundary, the owner arbiter of a core slice,
+and the four-phase handshake of the tile controller. Each proof reads the
+unchanged RTL and a harness module in ``formal/`` that instantiates the block,
+drives every input freely, constrains only what the environment must obey and
+states the properties. The block's own concurrent assertions are left out of
+the proofs (``SYNTHESIS`` is defined) and run in simulation instead.
+
+Yosys takes immediate assertions only, so every property is written twice in
+its harness: as an immediate assertion in a combinational block for the proof
+(under ``FORMAL``), and as a concurrent assertion for the simulator. A small
+testbench per harness (``formal/*_formal_tb.sv``) drives random traffic with
+resets in mid-traffic and a transfer in the first cycle after each reset, and
+prints ``TEST <name> PASS`` only if the checked events actually occurred.
+
+Running
+-------
+
+``make formal`` runs every ``.sby`` file and every task in it, with its work
+folders under ``build/formal``. It prints one line per proof with the engine,
+the result and the run time, and exits with an error if any proof fails, times
+out after 10 minutes or ends undecided.
+
+Reset is free after the first cycle in every proof, so each property also
+holds across a reset at any point. The first cycle is always in reset.
+
+Proofs
+------
+
+.. list-table:: Proofs and results
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Engine
+     - Result
+     - Time
+   * - ``cpn_fifo_depth3``
+     - ``Depth`` = 3, 2-bit words
+     - abc pdr
+     - full
+     - 7.5 s
+   * - ``cpn_fifo_depth4``
+     - ``Depth`` = 4, 2-bit words
+     - abc pdr
+     - full
+     - 6.1 s
+   * - ``cpn_skid``
+     - 2-bit words
+     - abc pdr
+     - full
+     - 1.2 s
+   * - ``cpn_owner``
+     - one slice
+     - abc pdr
+     - full
+     - 0.8 s
+   * - ``cpn_handshake_rules``
+     - ``SyncStages`` = 2
+     - abc pdr
+     - full
+     - 0.8 s
+   * - ``cpn_handshake_timer``
+     - ``SyncStages`` = 2, 16-bit timeout
+     - smtbmc yices
+     - full, 4-induction
+     - 0.9 s
+
+The times were measured by ``make formal`` on one run.
+
+FIFO and skid buffer
+--------------------
+
+The harness counts transfers on each side. A chosen index and a chosen value
+are held constant by assumption, and the word written at that index must carry
+that value. The word read at the same index must then carry it too. Because
+the index and value are free, this covers every word, so order is kept and no
+word is lost or duplicated. Data are never examined by the control logic, which
+is why 2-bit words are enough. The counters are one bit wider than the level,
+so they can wrap without two stored words sharing an index.
+
+The source keeps valid high and the data stable while ready is low. Nothing
+else is assumed about the source or the sink.
+
+.. list-table:: FIFO and skid buffer properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - order
+     - the word read at the chosen index equals the chosen value
+   * - level bound
+     - the level is at most ``Depth`` (2 for the skid buffer)
+   * - level
+     - the FIFO's ``level_o`` equals writes minus reads
+   * - flags
+     - ready is high exactly when the buffer is not full, and valid exactly
+       when it is not empty
+   * - output hold
+     - an output word not taken stays valid and unchanged in the next cycle
+   * - registered ready
+     - the skid buffer's ready equals a function of the harness's transfer
+       counters, which are registers, so it cannot depend on any input of the
+       same cycle
+
+The FIFO is proved at a depth of 3 as well as 4, because the pointers wrap
+early when the depth is not a power of two.
+
+Owner arbiter
+-------------
+
+All four inputs are free.
+
+.. list-table:: Owner arbiter properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - one owner
+     - the owner is Idle, Stream or Lbist, and never Stream and Lbist at once
+   * - handover
+     - ownership passes between Stream and Lbist only through Idle
+   * - LBIST entry
+     - the owner becomes Lbist only after an accepted start, and a start is
+       accepted only while the owner is Idle with no stream claim
+   * - held
+     - Stream is kept while the stream claims the core, and Lbist while the run
+       is busy or the slice is not drained
+   * - refused under Stream
+     - a start while the owner is Stream pulses ``lbist_refused_o`` in the next
+       cycle and the owner does not become Lbist
+   * - tie
+     - a stream claim and a start in the same Idle cycle give Stream, no
+       accept and a refusal pulse
+   * - ignored under Lbist
+     - a start while the owner is Lbist gives no refusal
+   * - refusal cause
+     - every refusal follows a start that was neither accepted nor made while
+       the owner was Lbist
+
+Handshake
+---------
+
+The acknowledge input is free in every cycle, so the rules hold whatever the
+far side does. Both resets are free and independent after the first cycle.
+The timeout setting is assumed to stay unchanged while a phase waits, as it
+does when it comes from a register.
+
+.. list-table:: Handshake properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - no rise on ack
+     - the request state rises only after a cycle with the synchronized ack
+       low
+   * - no fall before ack
+     - the request state falls only after a cycle with the synchronized ack
+       high
+   * - port copy
+     - ``req_o`` is high only while the request state is high, and equals it
+       in every cycle after one with ``allow_i`` high
+   * - port rules
+     - the two rules above also hold for ``req_o`` when ``allow_i`` was high
+       in the two previous cycles
+   * - timeout bound
+     - in a waiting phase ``timeout_o`` is high exactly in the cycle after
+       ``timeout_i`` waiting cycles, so it fires once per phase and never early
+       or late, and it is low outside a waiting phase
+
+The timer proof adds three helper assertions on the internal counter and the
+expired flag, which make the property inductive at depth 4.
+
+Not proved
+----------
+
+- The port rules for ``req_o`` without the condition on ``allow_i``. When
+  ``allow_i`` falls and rises again while the request state stays high and the
+  synchronized ack is high, ``req_o`` rises while the ack is high, and the
+  block's own check ``HsNoRiseOnAck`` fires. The simulation testbench
+  therefore changes ``allow_i`` only while the request state is low.
+- The timer after reset. The synchronizer resets to an ack of 1, so the timer
+  sees a waiting phase for ``SyncStages`` cycles after reset. The timeout
+  bound above holds there too, but a setting below ``SyncStages`` pulses
+  ``timeout_o`` once after every reset.
+- Larger sizes, other word types and other ``SyncStages`` values.
+- Progress of the FIFO and skid buffer beyond the flags: that a stored word
+  leaves once the sink is ready follows from the valid flag but is not stated
+  as a liveness property.
+- The blocks in context. No proof covers the core slice, the tile controller
+  or the stage boundaries around these blocks.
+
+Each proof was shown to fail on a copy of its block with one planted fault:
+a read pointer that stops on a simultaneous write (FIFO), a spare word not
+moved to the output (skid buffer), a ready that follows the sink (skid buffer),
+LBIST first on a tie (owner arbiter), a request that falls before the ack
+(handshake rules) and a timeout one cycle late (handshake timer).
