@@ -541,6 +541,114 @@ Pattern files are written by the pattern tool into a build folder before the
 --mask-reload 1 --patterns 4``. A file whose comment names the X-heavy capture
 function switches that core's tile model to it.
 
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured with Verilator, because the
+simulator counts none. ``make coverage`` builds ``tb_top`` at ``NumCores`` = 2,
+``tb_node`` and ``tb_apb`` with ``--coverage-line --coverage-user`` and the
+flags of the regression's Verilator rows, runs the tests listed in
+``dv/tests/coverage.tsv`` and merges their coverage files with
+``verilator_coverage``. It writes a summary per file to
+``build/cov/summary.txt`` and the annotated sources to
+``build/cov/annotated``. The target is not yet run in CI.
+
+The list holds every 2-core top-level test of the regression and every node
+and APB bench test, with the seeds and pattern files of the regression rows.
+Verilator starts every state at a random value drawn from the seed.
+
+Verilator's line points are blocks of statements (a process body, an arm of
+an ``if`` or a case item). Its branch points are the two arms of every
+conditional operator and the empty arm of every ``if`` without ``else``.
+Only points in files under ``rtl/`` enter the figures, so testbench files are
+excluded. The points of a module are merged over its instances and the three
+benches, but each parameter specialization keeps its own points. The cover properties of the RTL are counted apart from
+the figures. The cover points of the test plan are the checks that each test
+makes on its own stimulus (see Checks), so a passing test has reached them.
+
+The run fails and prints no figure when a build fails, a test does not pass,
+a run leaves no coverage file, a line of a coverage file cannot be read, or
+the sums per file differ from the totals of ``verilator_coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+Excluded code is listed in ``rtl/lint/coverage_waivers.vlt`` by file and
+lines, each group with its reason, and the run fails when a listed range no
+longer holds the block it names.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+
+   * - Code
+     - Reason
+   * - ```ifndef SYNTHESIS`` blocks of ``cpn_node``, ``cpn_apb_if`` and
+       ``cpn_core_slice``
+     - bookkeeping for concurrent assertions only, never synthesized
+   * - ``step_matrix`` of ``cpn_crc32`` and ``check_matrix`` of
+       ``cpn_framer``
+     - constant functions of a localparam, evaluated at elaboration
+   * - ``default`` items of the state case statements of ``cpn_owner``,
+       ``cpn_seq`` (pattern phase), ``cpn_tap_fsm`` and ``cpn_tap_if``
+     - every value of the state enum is listed, and the state is reset to and
+       loaded with listed values only
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+.. list-table:: RTL coverage, ``make coverage``, 57 tests
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - lines
+     - at least 90 %
+     - 93.9 % (446 of 475 points)
+   * - branches
+     - at least 90 %
+     - 92.1 % (672 of 730 points)
+   * - cover properties of the RTL
+     - all
+     - 2 of 3 (``ArbCoverTie`` not reached)
+
+.. list-table:: Least covered files
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/tap/cpn_tap_fsm.sv``
+     - 8 of 18 (44.4 %)
+     - 8 of 34 (23.5 %)
+   * - ``rtl/tap/cpn_tap.sv``
+     - 13 of 27 (48.1 %)
+     - 7 of 16 (43.8 %)
+   * - ``rtl/tap/cpn_tap_if.sv``
+     - 16 of 19 (84.2 %)
+     - 24 of 40 (60.0 %)
+   * - ``rtl/regs/cpn_reg_arb.sv``
+     - 2 of 3 (66.7 %)
+     - 8 of 10 (80.0 %)
+   * - ``rtl/node/cpn_node.sv``
+     - 9 of 9
+     - 22 of 24 (91.7 %)
+   * - ``rtl/bus/cpn_framer.sv``
+     - 15 of 16 (93.8 %)
+     - 18 of 18
+   * - ``rtl/tile/cpn_tile_ctl.sv``
+     - 37 of 37
+     - 38 of 40 (95.0 %)
+   * - ``rtl/core/cpn_lbist_ctl.sv``
+     - 14 of 14
+     - 25 of 26 (96.2 %)
+
+Every other file reaches all its points. The TAP files stay low because no
+test of the list drives the TAP, so the register arbiter never sees a TAP
+request either. The two branch points missed in ``cpn_node`` belong to the specializations
+with ``NodeId`` 1 and 17, which never take the verdict-writing arm of node 0. The whole
+run, three builds included, took 335 s of wall time on 8 cores.
+
 Model assumptions
 -----------------
 

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Build the benches with line, branch and user coverage, run a test list and
+report the figures of the RTL under rtl/."""
+import argparse
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import regress  # noqa: E402
+
+ROOT = regress.ROOT
+RTL_PREFIX = "rtl/"
+SUMMARY_LINE = re.compile(r"^\s*(line|branch|user)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$", re.M)
+POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+# assertion-only code, constant functions and default items of complete case statements
+WAIVER_KINDS = (("`ifndef SYNTHESIS", "`endif"), ("function automatic", "endfunction"), ("default:", ";"),
+                ("default:", "end"))
+WAIVER_LINE = re.compile(r'^coverage_off\s+-file\s+"\*?([^"]+)"\s+-lines\s+(\d+)-(\d+)\s*$')
+
+
+def fail(message):
+    print(f"coverage: {message}", file=sys.stderr)
+    print("coverage: no figure is reported", file=sys.stderr)
+    sys.exit(1)
+
+
+def check_waivers(path):
+    """Each excluded range must still hold what its reason describes."""
+    lines = path.read_text().splitlines()
+    count = 0
+    for number, line in enumerate(lines, 1):
+        if not line.startswith("coverage_off"):
+            continue
+        match = WAIVER_LINE.match(line)
+        if not match:
+            fail(f"{path}:{number}: expected coverage_off -file \"FILE\" -lines FIRST-LAST")
+        above = number - 2
+        while above >= 0 and lines[above].startswith("coverage_off"):
+            above -= 1
+        if above < 0 or not lines[above].startswith("//"):
+            fail(f"{path}:{number}: an exclusion needs its reason in the comment above it")
+        source, first, last = match.group(1), int(match.group(2)), int(match.group(3))
+        text = (ROOT / source).read_text().splitlines() if (ROOT / source).is_file() else []
+        if len(text) < last or not any(text[first - 1].strip().startswith(begin) and text[last - 1].strip().endswith(end)
+                                       for begin, end in WAIVER_KINDS):
+            fail(f"{path}:{number}: lines {first}-{last} of {source} no longer hold exactly one excluded block")
+        count += 1
+    return count
+
+
+def build(row, out_dir, waivers, jobs):
+    key = regress.build_key(row)
+    mdir = out_dir / key
+    params = f"-GNumCores={row['cores']}" if row["cores"] else ""
+    # same flags as the regression's Verilator rows, plus coverage
+    command = ("verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique"
+               " --coverage-line --coverage-user"
+               " -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'"
+               f" -j {jobs} {waivers} -f {row['filelist']} --top-module {row['top']} {params}"
+               f" -Mdir {mdir} -o sim")
+    mdir.mkdir(parents=True, exist_ok=True)
+    rc, _, timed_out, seconds = regress.execute(command, ROOT, 3600, out_dir / f"build-{key}.log")
+    if timed_out or rc != 0:
+        return f"build error, log {out_dir / f'build-{key}.log'}"
+    print(f"built {key} ({seconds:.0f} s)", flush=True)
+    return None
+
+
+def run(row, out_dir):
+    key = regress.build_key(row)
+    data = out_dir / "dat" / f"{row['name']}.dat"
+    data.unlink(missing_ok=True)
+    command = (f"{out_dir / key}/sim +verilator+seed+{row['seed']} +verilator+rand+reset+2"
+               f" +verilator+coverage+file+{data} {row['args']}")
+    rc, out, timed_out, seconds = regress.execute(command, ROOT, row["limit"], out_dir / "logs" / f"{row['name']}.log")
+    status, reason = regress.judge(row, rc, out, timed_out)
+    if status == "pass" and (not data.is_file() or data.stat().st_size == 0):
+        status, reason = "no-coverage", f"no coverage file {data}"
+    return status, reason, seconds
+
+
+def read_points(path):
+    """Points of one coverage file as {key: count}, with the instance path dropped."""
+    points = {}
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = POINT_LINE.match(line)
+        if not match:
+            fail(f"{path}:{number}: unparsed line")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if "f" not in fields or "t" not in fields:
+            fail(f"{path}:{number}: point without file or type")
+        # Instances of one module in different benches are one point of the source.
+        fields.pop("h", None)
+        key = "".join(f"\x01{k}\x02{v}" for k, v in sorted(fields.items()))
+        points[key] = points.get(key, 0) + int(match.group(2))
+    return points
+
+
+def field(key, name):
+    match = re.search(f"\x01{name}\x02([^\x01]*)", key)
+    return match.group(1) if match else ""
+
+
+def tool_summary(out_dir, data):
+    """verilator_coverage's own totals for the RTL file, and the annotated sources."""
+    annotated = out_dir / "annotated"
+    command = f"verilator_coverage --annotate {annotated} --annotate-min 1 {data}"
+    result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
+    (out_dir / "verilator_coverage.log").write_text(f"$ {command}\n{result.stdout}{result.stderr}")
+    if result.returncode != 0:
+        fail(f"verilator_coverage failed, log {out_dir / 'verilator_coverage.log'}")
+    totals = {m.group(1): (int(m.group(3)), int(m.group(4))) for m in SUMMARY_LINE.finditer(result.stdout)}
+    if set(totals) != {"line", "branch", "user"}:
+        fail(f"no line, branch and user totals in the output of verilator_coverage, log {out_dir / 'verilator_coverage.log'}")
+    return totals
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:6.1f} %" if total else "     - "
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests", nargs="?", default=str(ROOT / "dv/tests/coverage.tsv"))
+    parser.add_argument("--out", default="build/cov")
+    parser.add_argument("--waivers", default="rtl/lint/coverage_waivers.vlt")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    args = parser.parse_args()
+    signal.signal(signal.SIGTERM, regress.stop)
+    signal.signal(signal.SIGINT, regress.stop)
+    started = time.monotonic()
+    out_dir = ROOT / args.out
+    (out_dir / "dat").mkdir(parents=True, exist_ok=True)
+
+    waived = check_waivers(ROOT / args.waivers)
+    rows = regress.read_rows(args.tests)
+    if not rows:
+        fail(f"{args.tests} holds no test")
+    wrong = [r["name"] for r in rows if r["kind"] != "verilator"]
+    if wrong:
+        fail(f"rows not of kind verilator: {' '.join(wrong)}")
+
+    # build every bench once, in parallel
+    groups = {}
+    for row in rows:
+        groups.setdefault(regress.build_key(row), row)
+    share = max(1, args.jobs // len(groups))
+    with ThreadPoolExecutor(len(groups)) as pool:
+        errors = [e for e in pool.map(lambda r: build(r, out_dir, args.waivers, share), groups.values()) if e]
+    if errors:
+        fail("; ".join(errors))
+
+    # run the tests
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = dict(zip([r["name"] for r in rows], pool.map(lambda r: run(r, out_dir), rows)))
+    for name, (status, reason, seconds) in results.items():
+        print(f"{'PASS' if status == 'pass' else 'FAIL'}  {name}  ({seconds:.1f} s)  {reason}".rstrip())
+    failed = [n for n, r in results.items() if r[0] != "pass"]
+    if failed:
+        fail(f"{len(failed)} of {len(rows)} runs failed or left no coverage file: {' '.join(failed)}")
+
+    # merge, then keep the RTL points
+    merged = out_dir / "merged.dat"
+    command = f"verilator_coverage --write {merged} " + " ".join(str(out_dir / "dat" / f"{r['name']}.dat") for r in rows)
+    result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not merged.is_file():
+        fail(f"merge failed: {result.stderr.strip()}")
+    points = read_points(merged)
+    rtl_points = {k: v for k, v in points.items() if field(k, "f").startswith(RTL_PREFIX)}
+    if not rtl_points:
+        fail(f"no point of {RTL_PREFIX} in {merged}")
+    rtl_data = out_dir / "rtl.dat"
+    with open(rtl_data, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for key in sorted(rtl_points):
+            handle.write(f"C '{key}' {rtl_points[key]}\n")
+    totals = tool_summary(out_dir, rtl_data)
+
+    # per file
+    files = {}
+    for key, count in rtl_points.items():
+        kind = field(key, "t")
+        entry = files.setdefault(field(key, "f"), {"line": [0, 0], "branch": [0, 0], "user": [0, 0]})
+        if kind in entry:
+            entry[kind][1] += 1
+            entry[kind][0] += 1 if count > 0 else 0
+    own = {kind: (sum(f[kind][0] for f in files.values()), sum(f[kind][1] for f in files.values()))
+           for kind in ("line", "branch", "user")}
+    if own != totals:
+        fail(f"per-file sums {own} differ from verilator_coverage's totals {totals}")
+
+    listed = [line.strip() for line in (ROOT / "rtl/cpn.f").read_text().splitlines()
+              if line.strip().endswith(".sv") and not line.strip().endswith("_pkg.sv")]
+    unmeasured = [f for f in listed if f not in files]
+    order = sorted(files, key=lambda f: (files[f]["line"][0] + files[f]["branch"][0]) /
+                   max(1, files[f]["line"][1] + files[f]["branch"][1]))
+    report = ["RTL line and branch coverage (files under rtl/ only, testbench files excluded)",
+              f"tests: {len(rows)} from {args.tests}, benches: {' '.join(groups)}",
+              f"exclusions: {waived} ranges in {args.waivers}, packages hold no point", "",
+              f"{'file':40s} {'lines':>23s} {'branches':>23s}"]
+    for name in order:
+        line, branch = files[name]["line"], files[name]["branch"]
+        report.append(f"{name:40s} {line[0]:6d} / {line[1]:<5d} {percent(*line)} "
+                      f"{branch[0]:6d} / {branch[1]:<5d} {percent(*branch)}")
+    line, branch, user = totals["line"], totals["branch"], totals["user"]
+    report += ["", f"{'total':40s} {line[0]:6d} / {line[1]:<5d} {percent(*line)} "
+               f"{branch[0]:6d} / {branch[1]:<5d} {percent(*branch)}",
+               f"cover properties in the RTL hit: {user[0]} of {user[1]}"]
+    if unmeasured:
+        report.append(f"modules of rtl/cpn.f without any point: {' '.join(unmeasured)}")
+    report.append(f"annotated sources: {args.out}/annotated, wall time {time.monotonic() - started:.0f} s")
+    (out_dir / "summary.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
