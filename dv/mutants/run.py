@@ -5,7 +5,9 @@ A mutant is killed only by a failing test: a FAIL line, an assertion or the
 testbench's cycle watchdog. A build error or a wall-clock time-out is no kill.
 """
 import argparse
+import difflib
 import re
+import subprocess
 import os
 import shutil
 import signal
@@ -33,6 +35,30 @@ def read_table(path):
     return rows
 
 
+def moved_line(mutant, lines):
+    """Follows a drawn line that later edits have moved, through the diff
+    between the file as it was when the row was drawn and the file now."""
+    def code(text):
+        return text.split("//")[0].strip()
+
+    try:
+        drawn = subprocess.run(["git", "log", "--format=%H", "-S", mutant["id"] + "\t", "--",
+                                "dv/mutants/mutants.tsv"], cwd=ROOT, capture_output=True,
+                               text=True, check=True).stdout.split()
+        then = subprocess.run(["git", "show", f"{drawn[-1]}:{mutant['file']}"], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout.split("\n")
+    except (subprocess.CalledProcessError, IndexError, FileNotFoundError):
+        places = [index + 1 for index, text in enumerate(lines) if code(text) == mutant["old"]]
+        return places[0] if len(places) == 1 else None
+    old_index = int(mutant["line"]) - 1
+    matcher = difflib.SequenceMatcher(None, then, lines, autojunk=False)
+    for tag, first_old, last_old, first_new, _ in matcher.get_opcodes():
+        if tag == "equal" and first_old <= old_index < last_old:
+            number = first_new + old_index - first_old + 1
+            return number if code(lines[number - 1]) == mutant["old"] else None
+    return None
+
+
 def make_copy(mutant):
     """Copies rtl/ and dv/ to build/mutants/<id>/ and applies the fault there."""
     copy = ROOT / "build/mutants" / mutant["id"]
@@ -46,13 +72,9 @@ def make_copy(mutant):
     lines = target.read_text().split("\n")
     number = int(mutant["line"])
     if number > len(lines) or lines[number - 1].split("//")[0].strip() != mutant["old"]:
-        # a line that edits above it have moved is followed when its text is
-        # still unique in the file
-        places = [index + 1 for index, text in enumerate(lines)
-                  if text.split("//")[0].strip() == mutant["old"]]
-        if len(places) != 1:
+        number = moved_line(mutant, lines)
+        if number is None:
             return None, "line gone"
-        number = places[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + mutant["new"]
