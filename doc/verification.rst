@@ -596,6 +596,9 @@ longer holds the block it names.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
+The figures below were taken before the configuration staging and launch
+logic was added, and ``make coverage`` has not been run on the design since.
+
 .. list-table:: RTL coverage, ``make coverage``, 57 tests
    :header-rows: 1
 
