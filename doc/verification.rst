@@ -385,6 +385,28 @@ egress never stalled.
        expected values at chosen shift words, then the count and the four
        entries against the model and the file, and a log clear
      - first-fail log and its clear
+   * - ``launch_basic``
+     - staging registers written and read back, ``LAUNCH`` with the empty DATA
+       packet from an idle tester, ``LAUNCH_STATUS`` and ``EPOCH`` with the
+       source bit set, no launched word at the egress, stream DATA of the
+       launched epoch checked bit for bit, then a stream CONFIG and DATA that
+       replace the launched layout
+     - configuration staging, launched packets
+   * - ``launch_refusals``
+     - ``LAUNCH`` behind a pending tester CONFIG (refused, ``ERR`` bit 10, the
+       tester layout applies to its DATA), ``LAUNCH`` with the active epoch
+       (refused), and a launch held behind a slow DATA packet while a second
+       ``LAUNCH`` and every staging register are written. Those writes must
+       answer with an error and change nothing, and the held launch must use
+       the values it found.
+     - review S6, launch refusals
+   * - ``launch_race``
+     - ``LAUNCH`` written with a stream CONFIG stopped after each of its words
+       but the last. The launch is refused and the tester's CONFIG and DATA
+       survive. Then ``LAUNCH`` without the DATA packet just before a stream
+       CONFIG, which goes first and whose pending set the stream CONFIG
+       replaces. DATA of the launched epoch is then stale.
+     - review S6, ingress insertion point
    * - ``disagree_fault``
      - the verdict tag on the beat from node 0 to node 1 is forced to apply on
        an active DATA header, and ``ERR.DISAGREE`` is checked. The force is the

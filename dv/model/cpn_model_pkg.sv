@@ -27,6 +27,7 @@ package cpn_model_pkg;
   localparam int unsigned ErrLayout = 5;
   localparam int unsigned ErrDisagree = 6;
   localparam int unsigned ErrCore = 7;
+  localparam int unsigned ErrLaunchRefused = 10;
 
   typedef bit [StateW-1:0] state_t;
 
@@ -650,6 +651,9 @@ package cpn_model_pkg;
 
     // registers
     bit [7:0] err;
+    bit launch_refused;
+    bit config_accepted;
+    bit launching;
     int unsigned stale_count;
     int unsigned crc_count;
 
@@ -704,6 +708,9 @@ package cpn_model_pkg;
       clear_layout(pending);
       clear_layout(staged);
       err = '0;
+      launch_refused = 1'b0;
+      config_accepted = 1'b0;
+      launching = 1'b0;
       stale_count = 0;
       crc_count = 0;
       entries.delete();
@@ -752,6 +759,7 @@ package cpn_model_pkg;
 
     function void literal(bit [31:0] word, int unsigned width, string what);
       egress_entry entry;
+      if (launching) return;
       entry = new(EntryLiteral, word, width, what);
       push_entry(entry);
     endfunction
@@ -831,7 +839,7 @@ package cpn_model_pkg;
         packet_epoch = word[28:25];
         records_left = word[24:20];
         record_index = 0;
-        content_ok = !word[28] && (word[24:20] <= num_cores);
+        content_ok = (word[28] == launching) && (word[24:20] <= num_cores);
         last_node = -1;
         last_end = 0;
         clear_layout(staged);
@@ -844,6 +852,7 @@ package cpn_model_pkg;
     endfunction
 
     function void config_end(bit accepted);
+      config_accepted = accepted && !(active.valid && active.epoch == staged.epoch);
       if (!accepted) begin
         err[ErrCfgReject] = 1'b1;
       end else if (active.valid && active.epoch == staged.epoch) begin
@@ -931,6 +940,22 @@ package cpn_model_pkg;
         if (refused_now[c]) active.field[c].mode = ModeOff;
       end
       clear_layout(pending);
+    endfunction
+
+    // a launched packet enters between packets, moves the layout sets like any other and is
+    // dropped by the egress. The result is the expected LAUNCH_STATUS once the launch is done.
+    function bit [31:0] launch(bit [31:0] words[$]);
+      bit [3:0] epoch;
+      if (state != InHeader) check_fail("model: launch inserted inside a packet");
+      epoch = words[0][28:25];
+      if (pending.valid || (active.valid && active.epoch == epoch)) begin
+        launch_refused = 1'b1;
+        return 32'h4;
+      end
+      launching = 1'b1;
+      foreach (words[i]) ingress_word(words[i], 32);
+      launching = 1'b0;
+      return config_accepted ? 32'h2 : 32'h8;
     endfunction
 
     function void payload_word(bit [31:0] word, int unsigned width);
@@ -1033,6 +1058,7 @@ package cpn_model_pkg;
       bit [31:0] value;
       bit core_error;
       value = {24'd0, err};
+      value[ErrLaunchRefused] = launch_refused;
       core_error = 1'b0;
       for (int c = 0; c < num_cores; c++) begin
         core_error |= core[c].refused | core[c].occ_timeout;

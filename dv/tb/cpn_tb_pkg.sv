@@ -21,6 +21,7 @@ package cpn_tb_pkg;
     int unsigned reset_max;
     bit          occ_dead;
     bit          xheavy;
+    bit          iso_hold;
   } tile_knobs_t;
 
   typedef struct {
@@ -120,6 +121,7 @@ package cpn_tb_pkg;
       tile_knobs[c].reset_max = 8;
       tile_knobs[c].occ_dead = 1'b0;
       tile_knobs[c].xheavy = 1'b0;
+      tile_knobs[c].iso_hold = 1'b0;
     end
   endfunction
 

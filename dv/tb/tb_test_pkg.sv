@@ -892,6 +892,10 @@ package tb_test_pkg;
 
     `include "tb_lbist_tests.svh"
 
+    `include "tb_launch_tests.svh"
+
+    `include "tb_mutant_tests.svh"
+
     task run_test();
       case (test_name)
         "smoke": test_smoke();
@@ -931,6 +935,12 @@ package tb_test_pkg;
         "lbist_mixed": test_lbist_mixed();
         "owner_race": test_owner_race();
         "diag_log": test_diag_log();
+        "egress_stall_responses": test_egress_stall_responses();
+        "tile_ctl_reset_lbist_capture": test_tile_ctl_reset_lbist_capture();
+        "tile_ctl_reset_ack_timeout": test_tile_ctl_reset_ack_timeout();
+        "launch_basic": test_launch_basic();
+        "launch_refusals": test_launch_refusals();
+        "launch_race": test_launch_race();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();

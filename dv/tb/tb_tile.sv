@@ -80,7 +80,8 @@ module tb_tile
 
   assign occ_ack_o = (occ_state == OccDone) || (occ_state == OccRelease);
   assign drain_ack_o = ack[0];
-  assign iso_ack_o = ack[1];
+  // a test may hold the isolation acknowledge high, as a slow power controller would
+  assign iso_ack_o = ack[1] || tile_knobs[Core].iso_hold;
   assign tile_rst_ack_o = ack[2];
 
   // own clocks with a random phase
