@@ -41,7 +41,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A register launch replaces the tester's pending layout without a flag. The tester sends CONFIG for epoch E2, software launches its own layout with epoch E2 behind it, and DATA for E2 is unpacked with the software layout.
      - Serious
      - The top bit of the epoch names the source of the layout, and the ingress rejects a stream CONFIG with that bit set. LAUNCH is refused while a layout is pending or a launch is outstanding, and staging writes are refused during a launch.
-     - pending
+     - ``launch_race``, ``launch_refusals``
    * - M1
      - Stream mode cannot keep one word per cycle. A 168-bit stream field carries 21 shift words in 5.25 bus words, and with an 8-entry queue stage B holds the stream for 7 + L cycles in every frame.
      - Moderate
@@ -105,13 +105,13 @@ The architecture was reviewed before design work by working concrete cases throu
    * - R3
      - A short bus reset leaves an outstanding APB access waiting forever.
      - Serious
-     - The bus reset sets a flag asynchronously. The flag is synchronized into the APB clock and held until the outstanding access has been ended with an error. The TAP is not built yet.
+     - The bus domain's own reset sets a flag asynchronously on the APB side and on the TAP side. The flag is synchronized into the local clock and held until the outstanding access has been ended, with an error on APB and as dropped on the TAP, so a stopped TCK only delays the answer.
      - ``reset_bus``, ``reset_bus_capture``, APB bench ``bus_reset_access``, ``bus_reset_glitch`` and ``long_bus_reset``
    * - R4
      - A LAUNCH accepted while a stream CONFIG is arriving overwrites that layout.
      - Serious
-     - The refusal is decided at the point where the launched packet is inserted. Launch is not built yet, and the rule is part of the specification.
-     - pending
+     - The refusal is decided at the point where the launched packet is inserted. The ingress tracks the pending and active sets from the packets it has forwarded, with the nodes' rules, and refuses a launch while a layout is pending or when its epoch is the active one.
+     - ``launch_race``, ``launch_refusals``
    * - R5
      - After a reset in mid-word at a width of 8 or 16 bits, the ingress never finds SYNC again.
      - Serious

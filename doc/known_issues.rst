@@ -30,3 +30,33 @@ that the design does not have yet. These are open:
 * A register launch must be refused when its epoch equals the active epoch,
   and the ingress's copy of the pending state must follow exactly the nodes'
   rules, frame-length mismatch included.
+
+Mutants
+-------
+
+The mutant table holds deliberate test bugs, each applied to a copy of the
+RTL. These rows are open:
+
+* ``M014`` (waived): the sequencer may owe one more response word than its
+  buffer holds. The node stops offering shift words while eight are
+  unanswered, which equals the sequencer's own limit, so the extra credit can
+  never be used with the node in front of it, and no bench drives the
+  sequencer without the node.
+* ``M019`` survives its named test, which makes no TAP access. It waits for a
+  test of the TAP port of the register file.
+
+Other weaknesses
+----------------
+
+* One run of the top-level testbench saw a staging write about 50 cycles of
+  ``clk_i`` after the power-up reset end with PSLVERR, later than the window
+  that the register section allows. It was not reproduced or explained; the
+  tests now wait 100 cycles after reset before their first access.
+
+* The four-phase port request of a handshake can rise again while its
+  acknowledge is still high if the handshake's allow input falls and rises
+  while the request is up (for the OCC request, a glitch of the isolation
+  acknowledge). The formal proof of the handshake holds only with allow held
+  high.
+* A timeout setting below the synchronizer depth gives one timeout pulse after
+  every reset of the tile-control domain.

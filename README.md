@@ -55,8 +55,11 @@ Each figure below was measured on this tree by the make target named with it.
 | Payload share of ingress cycles, 16 tiles, compare mode, 20 patterns, mask reload on and off | at least 97 % | 98.816 % and 98.813 %, no capture stall | `make test` (`payload_share`, `payload_share_noreload`) |
 | Largest gap from the last frame of a layout to the first frame of the next, 16 tiles, at 8, 16 and 32-bit width | at most 32 cycles, no misaligned bit | 9, 5 and 3 cycles, every bit checked | `make test` (`reconfig_gap`) |
 | Widest legal fields through 16 nodes in steady state | one word per cycle | no cycle lost over 6,652 words | `make test` (`full_rate_widest`) |
+| Payload share over the 200-pattern set of the requirement, 16 tiles, compare mode, mask reload on and off | at least 97 % | 98.819 % and 98.818 %, no capture stall | `make payload-share` |
 | Stuck-at coverage of a 20-pattern compare set on the capture netlist | none set | 94.45 % | `make pattern-coverage` |
+| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 261,531 cells, worst setup slack +390.4 ps | `make synth` |
+| Synthesis at 24 cores, same corner and clock | no negative slack | 388,606 cells, worst setup slack +135.5 ps | `make synth` |
 
-The 200-pattern payload-share runs of the requirement take about a quarter of an hour each and are run by `make payload-share`, outside the regression.
+The 200-pattern payload-share runs take about a quarter of an hour each, so the regression runs the same tests over 20 patterns and `make payload-share` runs the full set. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed; layout, hold and the fast corner have not been run.
 
 See tools/ for the tools that run each step.
