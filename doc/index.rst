@@ -25,6 +25,7 @@ Coreopsis-PSN is a packetized scan network that carries compressed scan data bet
    formal
    node_tb
    apb_tb
+   tap_tb
    pattern_tool
    design_review
    known_issues

@@ -1,0 +1,6 @@
+-f rtl/cpn.f
++incdir+dv/tap
+--timescale 1ns/1ps
+
+dv/tap/tap_tb_pkg.sv
+dv/tap/tb_tap.sv
