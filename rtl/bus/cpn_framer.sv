@@ -23,7 +23,6 @@ module cpn_framer
     output logic  beat_valid_o
 );
 
-  localparam int unsigned CheckInW = WordW - CheckW;
 
   typedef enum logic [2:0] {
     StUnsync    = 3'd0,
@@ -35,23 +34,8 @@ module cpn_framer
     StDataCrc   = 3'd6
   } state_e;
 
-  typedef logic [CheckW-1:0][CheckInW-1:0] check_matrix_t;
 
-  // header check as one xor tree per code bit
-  function automatic check_matrix_t check_matrix();
-    check_matrix_t              rows;
-    logic          [CheckW-1:0] column;
-    rows = '0;
-    for (int unsigned j = 0; j < CheckInW; j++) begin
-      column = header_check(CheckInW'(1) << j);
-      for (int unsigned i = 0; i < CheckW; i++) begin
-        rows[i][j] = column[i];
-      end
-    end
-    return rows;
-  endfunction
-
-  localparam check_matrix_t CheckMatrix = check_matrix();
+  localparam check_matrix_t CheckMatrix = header_check_matrix();
 
   state_e                       state_q;
   logic      [   FrameLenW-1:0] frame_len_q;

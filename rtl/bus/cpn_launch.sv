@@ -33,7 +33,6 @@ module cpn_launch
     input logic  beat_ready_i
 );
 
-  localparam int unsigned CheckInW = WordW - CheckW;
   localparam int unsigned CountW = $clog2(NumCores + 1);
 
   typedef enum logic [3:0] {
@@ -49,23 +48,8 @@ module cpn_launch
     StVerdict    = 4'd9
   } state_e;
 
-  typedef logic [CheckW-1:0][CheckInW-1:0] check_matrix_t;
 
-  // header check as one xor tree per code bit
-  function automatic check_matrix_t check_matrix();
-    check_matrix_t              rows;
-    logic          [CheckW-1:0] column;
-    rows = '0;
-    for (int unsigned j = 0; j < CheckInW; j++) begin
-      column = header_check(CheckInW'(1) << j);
-      for (int unsigned i = 0; i < CheckW; i++) begin
-        rows[i][j] = column[i];
-      end
-    end
-    return rows;
-  endfunction
-
-  localparam check_matrix_t CheckMatrix = check_matrix();
+  localparam check_matrix_t CheckMatrix = header_check_matrix();
 
   function automatic logic [WordW-1:0] with_check(input logic [WordW-1:0] word);
     logic [WordW-1:0] result;

@@ -17,7 +17,7 @@ coverage_off -file "*rtl/core/cpn_core_slice.sv" -lines 378-410
 // These functions only compute constant matrices for a localparam. The
 // compiler evaluates them at elaboration, so their statements never run.
 coverage_off -file "*rtl/bus/cpn_crc32.sv" -lines 13-24
-coverage_off -file "*rtl/bus/cpn_framer.sv" -lines 41-52
+coverage_off -file "*rtl/pkg/cpn_pkg.sv" -lines 235-245
 
 // The default items below belong to case statements that list every value
 // of their state enum. The state is reset to a listed value and only ever

@@ -226,6 +226,24 @@ package cpn_pkg;
     return crc;
   endfunction
 
+  // header check as one xor tree per code bit, for the framer and the launch unit
+  localparam int unsigned CheckInW = WordW - CheckW;
+
+  typedef logic [CheckW-1:0][CheckInW-1:0] check_matrix_t;
+
+  function automatic check_matrix_t header_check_matrix();
+    check_matrix_t              rows;
+    logic          [CheckW-1:0] column;
+    rows = '0;
+    for (int unsigned j = 0; j < CheckInW; j++) begin
+      column = header_check(CheckInW'(1) << j);
+      for (int unsigned i = 0; i < CheckW; i++) begin
+        rows[i][j] = column[i];
+      end
+    end
+    return rows;
+  endfunction
+
   function automatic logic [WordW-1:0] crc32_word(input logic [WordW-1:0] crc_in,
                                                   input logic [WordW-1:0] word);
     logic [WordW-1:0] crc;
