@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each item names a failing test, a missed target or a feature not yet built, with its reason. An item for a test starts with the test name as literal text (for example ``top_smoke_c2``), and the regression runner reports that test's failure here rather than as a new failure.
+Each item names a failing test, a missed target or a feature not yet built, with its reason. An item for a test starts with the test name as literal text (for example ``top_NAME_c2``), and the regression runner reports that test's failure here rather than as a new failure.
 
 Failing tests
 -------------
@@ -11,9 +11,10 @@ No test of the regression list fails at present.
 Features not yet complete
 -------------------------
 
-* The 16-tile measurements of the payload share and the reconfiguration gap
-  have no result yet (see the verification section for their tests).
-* Line and branch coverage, formal proofs and the layout flow are not run.
+* Line and branch coverage (``make coverage``), the formal proofs
+  (``make formal``) and the protocol models (``make model``) run outside CI.
+  The layout flow, equivalence checks and gate-level simulation are not
+  built.
 
 Weaknesses found by the protocol models
 ---------------------------------------
@@ -27,9 +28,9 @@ that the design does not have yet. These are open:
 * Two rejected CONFIG packets in a row can bring a source that alternates
   epochs back to the active epoch, and its DATA is then shifted under the old
   layout. The same happens when a CONFIG with the active epoch is rejected.
-* A register launch must be refused when its epoch equals the active epoch,
-  and the ingress's copy of the pending state must follow exactly the nodes'
-  rules, frame-length mismatch included.
+* The ingress's copy of the pending and active sets, which decides the
+  refusal of a register launch, follows the nodes' rules as built, so it
+  shares the two weaknesses above.
 
 Mutants
 -------

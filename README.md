@@ -25,9 +25,10 @@ Coreopsis-PSN is a packetized scan network for a chip of up to 24 cores. One 32-
 - Logic BIST per core, with the ring generator as a seeded PRPG, a 64-bit MISR and a signature compare, under an owner register that keeps stream tests and LBIST apart.
 - In-system test of idle tiles through drain, isolation and restore handshakes, so tiles that keep running never see scan enable or a shift pulse.
 - Register access through an APB port and an IEEE 1149.1 TAP, with a C register header in `sw/`.
+- Configuration staged in registers and launched by software, inserted into the stream at a packet boundary and refused while a layout from the stream is pending.
 - Between 1 and 24 cores (`NumCores`), 16 by default.
 
-Configuration staging with LAUNCH is not built yet. It and the other open items are listed in [doc/known_issues.rst](doc/known_issues.rst). The specification starts at [doc/index.rst](doc/index.rst).
+Open items and known weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst). The specification starts at [doc/index.rst](doc/index.rst).
 
 ## How to run
 
@@ -41,6 +42,12 @@ Configuration staging with LAUNCH is not built yet. It and the other open items 
 | `make encode-rate` | The pattern tool's encoding rate for random cubes |
 | `make ring-table-check` | Compares the committed ring table package with its generator |
 | `make mutants` | Runs the one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_ready.txt` |
+| `make synth` | Synthesis at 16 and 24 cores against the constraints in `syn/` |
+| `make payload-share` | The 200-pattern payload-share runs at 16 tiles |
+| `make pattern-coverage` | Stuck-at coverage of a compare pattern set |
+| `make coverage` | Verilator line and branch coverage of the RTL (not run in CI) |
+| `make formal` | The SymbiYosys proofs in `formal/` (not run in CI) |
+| `make model` | The Murphi protocol models (needs the Debian package rumur, not run in CI) |
 
 The Python pattern tool needs the packages of `dv/pattern/requirements.txt`. The file list of the design is `rtl/cpn.f`.
 
