@@ -43,8 +43,13 @@ RTL. These rows are open:
   unanswered, which equals the sequencer's own limit, so the extra credit can
   never be used with the node in front of it, and no bench drives the
   sequencer without the node.
-* ``M019`` survives its named test, which makes no TAP access. It waits for a
-  test of the TAP port of the register file.
+* ``M029`` (waived): the reset value of the staged append flag becomes one.
+  The flag is loaded by every LAUNCH write in the same edge that starts the
+  launch, and the launch unit reads it only during a launch, so its reset
+  value is never seen.
+* ``M019`` survives its named test and every TAP test, including the test of
+  APB and TAP accesses that meet. It waits for a test of the arbiter's
+  arrival order when a TAP request has waited behind an APB one.
 
 Other weaknesses
 ----------------
