@@ -13,6 +13,35 @@ stage takes about 1.1 ns there, so every pipeline stage holds at most one
 adder, one 32-bit barrel shift or one 32-input XOR tree. The register read mux
 is pipelined.
 
+The worst setup slack of each unit at 16 cores, from ``make synth`` (the
+synthesis tool's timing before placement, reset pins not timed), is below.
+The launch unit is counted with the top level.
+
+.. list-table:: Worst setup slack by unit, 16 cores, 2.5 ns
+   :header-rows: 1
+
+   * - Unit
+     - Endpoints
+     - Worst slack
+   * - bus port
+     - 716
+     - +676.6 ps
+   * - network nodes
+     - 30,249
+     - +390.4 ps
+   * - core slices
+     - 30,304
+     - +411.5 ps
+   * - tile control
+     - 1,968
+     - +1,742.5 ps
+   * - registers
+     - 7,319
+     - +439.6 ps
+   * - top level and launch unit
+     - 167
+     - +826.3 ps
+
 Payload share
 -------------
 
