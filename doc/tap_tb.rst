@@ -190,19 +190,26 @@ Running
 
 The tests are selected with ``+test=NAME`` (``fsm``, ``idcode_bypass``,
 ``registers``, ``meet``, ``trst_access``, ``bus_reset_access``). Each takes a
-few seconds in the simulator. With Verilator the testbench is built once::
+few seconds in the simulator. With Verilator the testbench is built once, in
+about four minutes, and each test then runs in under 20 seconds::
 
    verilator --binary --timing --assert -Wno-fatal \
      -f dv/tap/tap.f --top-module tb_tap -Mdir build/taptb/verilator -o tb_tap
    build/taptb/verilator/tb_tap +verilator+seed+1 +test=fsm
+
+Verilator inlines every task at every call, which made the generated code of
+the test process too large to compile. The TCK cycle, the two scans, the APB
+access and the wait for the end of an access therefore each run in a process
+of their own, and the tasks of the same names hand them their arguments
+through a request count.
 
 Results
 -------
 
 Every test passed in the simulator with seeds 1, 2, 3, 4, 11, 12 and 13 at
 the default ``pclk_i`` period, with ``+pclk_ps`` of 7300 and 2900, and from a
-random two-state start of ``cpn_top`` (seeds 3, 9 and 12). Each test takes a
-few seconds.
+random two-state start of ``cpn_top`` (seeds 3, 9 and 12). In Verilator every
+test passed with seeds 1, 2 and 3, the last at a ``pclk_i`` period of 2900 ps.
 
 .. list-table:: Results
    :header-rows: 1
@@ -212,29 +219,29 @@ few seconds.
      - Simulator
      - Verilator
    * - ``fsm``
-     - 11,096
+     - 11,100
      - pass
-     - VERILATOR_FSM
+     - pass
    * - ``idcode_bypass``
      - 3,369
      - pass
-     - VERILATOR_IDCODE
+     - pass
    * - ``registers``
      - 142,744
      - pass
-     - VERILATOR_REGISTERS
+     - pass
    * - ``meet``
      - 25,268
      - pass
-     - VERILATOR_MEET
-   * - ``trst_access``
-     - 5,980
      - pass
-     - VERILATOR_TRST
+   * - ``trst_access``
+     - 5,970
+     - pass
+     - pass
    * - ``bus_reset_access``
      - 32,068
      - pass
-     - VERILATOR_BUS_RESET
+     - pass
 
 In ``bus_reset_access`` an access cut by a short reset with TCK running was
 reported dropped when the reset began a few ``clk_i`` cycles after the launch

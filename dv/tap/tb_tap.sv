@@ -211,7 +211,7 @@ module tb_tap;
 
   // One TCK cycle, starting and ending low. TDO is sampled just before the
   // rising edge, as a host does, and again just before the falling edge.
-  task automatic tick(bit tms_value, bit tdi_value, output logic tdo_sample);
+  task automatic tick_body(bit tms_value, bit tdi_value, output logic tdo_sample);
     logic tdo_late;
     tms = tms_value;
     tdi = tdi_value;
@@ -249,7 +249,7 @@ module tb_tap;
   endtask
 
   // Shifts an instruction and leaves through Update-IR to Run-Test/Idle.
-  task automatic scan_ir(logic [3:0] code, output logic [3:0] captured);
+  task automatic scan_ir_body(logic [3:0] code, output logic [3:0] captured);
     go_to(ShiftIr);
     for (int i = 0; i < IrLength; i++) tick(i == IrLength - 1, code[i], captured[i]);
     go_to(UpdateIr);
@@ -264,7 +264,7 @@ module tb_tap;
 
   // Shifts a data register and leaves through Update-DR. With park set the
   // scan stops in Pause-DR instead.
-  task automatic scan_dr(logic [63:0] data, int unsigned length, output logic [63:0] captured, input bit park = 0);
+  task automatic scan_dr_body(logic [63:0] data, int unsigned length, bit park, output logic [63:0] captured);
     captured = '0;
     go_to(ShiftDr);
     for (int i = 0; i < length; i++) tick(i == length - 1, data[i], captured[i]);
@@ -283,8 +283,8 @@ module tb_tap;
   endtask
 
   // apb master
-  task automatic apb_access_now(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
-                                output logic [31:0] rdata, output logic error);
+  task automatic apb_access_body(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
+                                 output logic [31:0] rdata, output logic error);
     int unsigned waits;
     psel <= 1'b1;
     penable <= 1'b0;
@@ -388,7 +388,7 @@ module tb_tap;
 
   // Waits until the last launch is final, by idle clocks where TCK is slow
   // enough for the bound to hold and by polling otherwise.
-  task automatic settle(bit poll = 0);
+  task automatic settle_body(bit poll);
     logic [5:0] status;
     if (poll || tck_period < 4 * ClkPeriod) begin
       poll_idle(status);
@@ -528,6 +528,110 @@ module tb_tap;
     clock(1'b1);
     tdo_watch = 1;
     repeat (12) @(posedge clk_i);
+  endtask
+
+  // The busiest tasks each run in a process of their own and are called
+  // through a request count. Every task call is inlined in Verilator, and
+  // without this the generated code is too large to compile.
+  bit tick_tms;
+  bit tick_tdi;
+  logic tick_tdo;
+  int unsigned tick_requests = 0;
+  int unsigned tick_served = 0;
+
+  initial forever begin
+    wait (tick_requests != tick_served);
+    tick_body(tick_tms, tick_tdi, tick_tdo);
+    tick_served = tick_requests;
+  end
+
+  task automatic tick(bit tms_value, bit tdi_value, output logic tdo_sample);
+    tick_tms = tms_value;
+    tick_tdi = tdi_value;
+    tick_requests++;
+    wait (tick_served == tick_requests);
+    tdo_sample = tick_tdo;
+  endtask
+
+  logic [3:0] ir_code;
+  logic [3:0] ir_captured;
+  int unsigned ir_requests = 0;
+  int unsigned ir_served = 0;
+
+  initial forever begin
+    wait (ir_requests != ir_served);
+    scan_ir_body(ir_code, ir_captured);
+    ir_served = ir_requests;
+  end
+
+  task automatic scan_ir(logic [3:0] code, output logic [3:0] captured);
+    ir_code = code;
+    ir_requests++;
+    wait (ir_served == ir_requests);
+    captured = ir_captured;
+  endtask
+
+  logic [63:0] dr_data;
+  int unsigned dr_length_bits;
+  bit dr_park;
+  logic [63:0] dr_captured;
+  int unsigned dr_requests = 0;
+  int unsigned dr_served = 0;
+
+  initial forever begin
+    wait (dr_requests != dr_served);
+    scan_dr_body(dr_data, dr_length_bits, dr_park, dr_captured);
+    dr_served = dr_requests;
+  end
+
+  task automatic scan_dr(logic [63:0] data, int unsigned length, output logic [63:0] captured, input bit park = 0);
+    dr_data = data;
+    dr_length_bits = length;
+    dr_park = park;
+    dr_requests++;
+    wait (dr_served == dr_requests);
+    captured = dr_captured;
+  endtask
+
+  bit apb_write_bit;
+  logic [12:0] apb_addr;
+  logic [31:0] apb_wdata;
+  logic [31:0] apb_rdata;
+  logic apb_error;
+  int unsigned apb_requests = 0;
+  int unsigned apb_served = 0;
+
+  initial forever begin
+    wait (apb_requests != apb_served);
+    apb_access_body(apb_write_bit, apb_addr, apb_wdata, apb_rdata, apb_error);
+    apb_served = apb_requests;
+  end
+
+  task automatic apb_access_now(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
+                                output logic [31:0] rdata, output logic error);
+    apb_write_bit = write;
+    apb_addr = addr;
+    apb_wdata = wdata;
+    apb_requests++;
+    wait (apb_served == apb_requests);
+    rdata = apb_rdata;
+    error = apb_error;
+  endtask
+
+  bit settle_poll;
+  int unsigned settle_requests = 0;
+  int unsigned settle_served = 0;
+
+  initial forever begin
+    wait (settle_requests != settle_served);
+    settle_body(settle_poll);
+    settle_served = settle_requests;
+  end
+
+  task automatic settle(bit poll = 0);
+    settle_poll = poll;
+    settle_requests++;
+    wait (settle_served == settle_requests);
   endtask
 
   `include "tap_tests.svh"
