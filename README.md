@@ -57,7 +57,7 @@ Each figure below was measured on this tree by the make target named with it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Regression (top level at 2 and 16 cores, node, APB, TAP, Verilator runs, formal harnesses in simulation, pattern tool and register header checks) | every test passes | 112 passed, 0 failed | `make test` |
+| Regression (top level at 2 and 16 cores, node, APB, TAP, Verilator runs, formal harnesses in simulation, pattern tool and register header checks) | every test passes | 116 passed, 0 failed | `make test` |
 | Random cubes with 150 care bits that encode (1,000 cubes, seed 1) | at least 95 % | 994 of 1,000 (99.4 %), misses printed | `make encode-rate` |
 | Payload share of ingress cycles, 16 tiles, compare mode, 20 patterns, mask reload on and off | at least 97 % | 98.816 % and 98.813 %, no capture stall | `make test` (`payload_share`, `payload_share_noreload`) |
 | Largest gap from the last frame of a layout to the first frame of the next, 16 tiles, at 8, 16 and 32-bit width | at most 32 cycles, no misaligned bit | 9, 5 and 3 cycles, every bit checked | `make test` (`reconfig_gap`) |
