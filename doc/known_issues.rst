@@ -66,3 +66,10 @@ Other weaknesses
   high.
 * A timeout setting below the synchronizer depth gives one timeout pulse after
   every reset of the tile-control domain.
+* From a random two-state start with TCK stopped during power-up, ``tdo_o``
+  can read 1 under ``trst_ni`` before the first TCK edge, and the TAP
+  crossing's own check of a request falling on its answer can fire. The
+  likely cause is a reset that is low from time zero and so never makes the
+  falling edge that the asynchronous reset waits for in simulation. It is not
+  confirmed, and the default power-up of the TAP bench, which clocks TCK in
+  reset, does not show it.
