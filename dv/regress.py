@@ -18,6 +18,7 @@ ERROR_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?%?(error|fatal)\b.*$", re.M | re.I
 KNOWN_ITEM = re.compile(r"^[*-]\s+``([^`]+)``", re.M)
 DEFAULT_LIMIT = 600
 ACTIVE = set()
+BUILD = Path(os.environ.get("CPN_BUILD", "build/regress"))
 
 
 def stop(signum, frame):
@@ -80,8 +81,8 @@ def execute(command, cwd, limit, log):
 def build(row, root, jobs):
     """Build one bench. Returns None or the reason it failed."""
     key = build_key(row)
-    out = Path("build/regress") / key
-    log = root / "build/regress" / f"build-{key}.log"
+    out = BUILD / key
+    log = root / BUILD / f"build-{key}.log"
     if row["kind"] == "sim":
         if "SIM_BUILD" not in os.environ:
             return "simulator commands not set (run through make)"
@@ -123,7 +124,7 @@ def judge(row, rc, out, timed_out):
 
 
 def command_for(row, root):
-    out = Path("build/regress") / build_key(row)
+    out = BUILD / build_key(row)
     if row["kind"] == "sim":
         return fill(os.environ["SIM_RUN"], row, out)
     if row["kind"] == "verilator":
@@ -152,7 +153,7 @@ def run_rows(rows, root=ROOT, jobs=None, report=print):
         if reason:
             return "build", reason, 0.0
         rc, out, timed_out, seconds = execute(command_for(row, root), root, row["limit"],
-                                              root / "build/regress" / f"{row['name']}.log")
+                                              root / BUILD / f"{row['name']}.log")
         return (*judge(row, rc, out, timed_out), seconds)
 
     # the first run of a simulator bench fills its compile cache, so it runs alone
