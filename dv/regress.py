@@ -185,11 +185,14 @@ def main():
     parser.add_argument("tests", nargs="?", default=str(ROOT / "dv/tests/regress.tsv"))
     parser.add_argument("--known", default=str(ROOT / "doc/known_issues.rst"))
     parser.add_argument("--jobs", type=int, default=None)
+    parser.add_argument("--only", default=None, help="run the rows whose name matches this regular expression")
     args = parser.parse_args()
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
 
     rows = read_rows(args.tests)
+    if args.only:
+        rows = [r for r in rows if re.search(args.only, r["name"])]
     if not rows:
         print(f"{args.tests} holds no test")
         print("0 passed, 1 failed")
