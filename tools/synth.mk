@@ -6,6 +6,8 @@ SYNTH_SIZES ?= 16 24
 SYNTH_DIR := build/syn
 SYNTH_SDC := syn/cpn_top.sdc
 SYNTH_THREADS ?= $(shell nproc)
+# set to keep the inner stages of the build for eqcheck
+SYNTH_STAGES ?=
 
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = \
@@ -48,7 +50,7 @@ $(addprefix synth-,$(SYNTH_SIZES)): synth-%:
 	gatesyn tools/synth.tcl top=$(TOP) list=$(RTL_LIST) sdc=$(SYNTH_SDC) \
 	  out=$(SYNTH_DIR)/cores$* param=NumCores=$* threads=$(SYNTH_THREADS) \
 	  $(addprefix lib=,$(SYNTH_LIBS)) $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \
-	  $(addprefix reset=,$(SYNTH_RESETS)) \
+	  $(addprefix reset=,$(SYNTH_RESETS)) $(if $(SYNTH_STAGES),stages=$(SYNTH_DIR)/cores$*/stages) \
 	  > $(SYNTH_DIR)/cores$*/report.txt 2> $(SYNTH_DIR)/cores$*/synth.log \
 	  || { tail -20 $(SYNTH_DIR)/cores$*/synth.log >&2; exit 1; }
 	@grep -E '^(Warning|ERROR)' $(SYNTH_DIR)/cores$*/synth.log >&2 || true

@@ -1,5 +1,6 @@
 # arguments as NAME=VALUE words
-set options [dict create top {} list {} sdc {} out {} param {} lib {} dont_use {} reset {} threads 1]
+set options [dict create top {} list {} sdc {} out {} param {} lib {} dont_use {} reset {} threads 1 \
+  stages {}]
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -80,7 +81,12 @@ if {[llength [dict get $options reset]] > 0} {
 link_design [dict get $options top]
 read_sdc [dict get $options sdc]
 
-synthesize
+# inner stages of the build, as hints for eqcheck
+if {[dict get $options stages] ne {}} {
+  synthesize -stages [dict get $options stages]
+} else {
+  synthesize
+}
 write_netlist $out/[dict get $options top].v
 
 # unit of each timing endpoint, by instance path or by port name
@@ -301,6 +307,19 @@ foreach entry $named_reports {
   puts ""
   puts "== worst path, $label"
   report_checks $option $cells
+}
+
+# words between the clocks, under their max-delay limit
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    if {[get_name $launch] eq [get_name $capture]} {
+      continue
+    }
+    puts ""
+    puts "== crossing paths, [get_name $launch] to [get_name $capture]"
+    report_checks -from $launch -to $capture -path_count 5 -format end
+    report_checks -from $launch -to $capture
+  }
 }
 puts ""
 puts "== cells"
