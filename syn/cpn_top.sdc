@@ -1,18 +1,19 @@
 # Times are in ps and loads in fF, the units of the ASAP7 libraries.
 #
-# Timed at every stage: every register-to-register path within a clock and
-# every data port against its own clock.
+# Timed at every stage: every register-to-register path within a clock,
+# every data port against its own clock, and the words that cross between
+# the clocks beside a synchronized handshake bit, under a max-delay limit.
 #
 # Timed once the reset nets are buffered (TIME_RESET_PINS set): recovery and
-# removal at the reset pins, and the reset-to-output paths of the bus and
-# tile-control reset domains. Both domains are cleared by synchronous-assert
-# reset synchronizers on clk_i, so a path from a synchronizer through the
-# reset pin of a register in one domain into a register of the other domain
-# is an ordinary data path.
+# removal at the reset pins, with presetn_i against pclk_i, and the
+# reset-to-output paths of the bus and tile-control reset domains. Both
+# domains are cleared by synchronous-assert reset synchronizers on clk_i, so
+# a path from a synchronizer through the reset pin of a register in one
+# domain into a register of the other domain is an ordinary data path.
 #
-# Never timed: paths between the three clocks, the four reset ports, the tile
-# acknowledge inputs, and reset-to-output paths that end in the domain they
-# started in.
+# Never timed: the synchronizer inputs, paths from rst_ni, tile_ctl_rst_ni,
+# trst_ni and the tile acknowledge inputs, hold between the clocks, and
+# reset-to-output paths that end in the domain they started in.
 
 # clocks: bus 400 MHz, APB 50 MHz, TAP 20 MHz
 set bus_period 2500
@@ -22,14 +23,6 @@ set tap_period 50000
 create_clock -name clk_i -period $bus_period [get_ports clk_i]
 create_clock -name pclk_i -period $apb_period [get_ports pclk_i]
 create_clock -name tck_i -period $tap_period [get_ports tck_i]
-
-# Every crossing between these clocks goes through a synchronizer under a
-# four-phase handshake, and the word it carries is held while the request is
-# up, so no path between them needs a timing relation.
-set_clock_groups -asynchronous \
-  -group [get_clocks clk_i] \
-  -group [get_clocks pclk_i] \
-  -group [get_clocks tck_i]
 
 # port groups
 set bus_inputs [get_ports {in_data_i[*] in_valid_i out_ready_i scan_out_i[*]}]
@@ -70,9 +63,54 @@ set_load 2 [all_outputs]
 # so that every data port has one.
 set_false_path -from $ack_inputs
 
-# The reset ports are asynchronous to every clock. Each one enters a reset
-# synchronizer or a register's reset pin, so no path from them is timed.
-set_false_path -from $reset_inputs
+# rst_ni and tile_ctl_rst_ni enter the data pins of reset synchronizers on
+# clk_i, and trst_ni the reset pins of one on tck_i, so their paths are cut.
+# presetn_i clears the APB front end directly and is released on pclk_i.
+set_input_delay -max [expr {0.2 * $bus_period}] -clock clk_i [get_ports {rst_ni tile_ctl_rst_ni}]
+set_input_delay -min 50 -clock clk_i [get_ports {rst_ni tile_ctl_rst_ni}]
+set_input_delay -max [expr {0.2 * $apb_period}] -clock pclk_i [get_ports presetn_i]
+set_input_delay -min 200 -clock pclk_i [get_ports presetn_i]
+set_input_delay -max [expr {0.2 * $tap_period}] -clock tck_i [get_ports trst_ni]
+set_input_delay -min 500 -clock tck_i [get_ports trst_ni]
+set_false_path -from [get_ports {rst_ni tile_ctl_rst_ni trst_ni}]
+
+# crossings between the clocks
+# Each crossing is a handshake bit through a synchronizer of two flops, with
+# a word beside it that is written only while the bit is low and read only
+# once the bit has passed the synchronizer, at least two periods of the
+# capturing clock after the word was launched. The word is held to one
+# period of the capturing clock as a data path without clock latency, which
+# leaves half the settling time as margin. Only the synchronizer inputs are
+# cut. Hold is not checked between the clocks, whose edges have no fixed
+# relation.
+set clock_periods [dict create clk_i $bus_period pclk_i $apb_period tck_i $tap_period]
+
+set reset_pin_names [dict create]
+foreach pin [all_registers -async_pins] {
+  dict set reset_pin_names [get_full_name $pin] 1
+}
+set sync_inputs {}
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  if {[string match {*u_*_sync.stage_q\[0\]*} $name] && ![dict exists $reset_pin_names $name]} {
+    lappend sync_inputs $pin
+  }
+}
+if {[llength $sync_inputs] == 0} {
+  error "no synchronizer input found"
+}
+
+foreach launch [dict keys $clock_periods] {
+  foreach capture [dict keys $clock_periods] {
+    if {$launch eq $capture} {
+      continue
+    }
+    set_max_delay -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture] \
+      [dict get $clock_periods $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+    set_false_path -from [get_clocks $launch] -to $sync_inputs
+  }
+}
 
 # registers of one reset domain on clk_i, by their set and reset pins
 proc reset_domain_pins {clock pattern outside} {
