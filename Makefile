@@ -59,6 +59,9 @@ $(PATTERN_DIR)/diag2.pat:
 	@mkdir -p $(PATTERN_DIR)
 	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 3 --seed 22 --wrong 2:5 --wrong 3:19:ff --out $@
 
+# layout, equivalence and gate-level runs, outside CI
+include tools/pnr.mk
+
 # REGRESS_ARGS narrows a run, for example REGRESS_ARGS="--only top_reset --jobs 2"
 test: $(PATTERN_SETS)
 	$(PYTHON) dv/regress.py dv/tests/regress.tsv $(REGRESS_ARGS)
