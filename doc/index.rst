@@ -20,6 +20,7 @@ Coreopsis-PSN is a packetized scan network that carries compressed scan data bet
    clocks_resets
    interface
    budgets
+   layout
    verification
    protocol_models
    formal

@@ -43,6 +43,8 @@ Open items and known weaknesses are listed in [doc/known_issues.rst](doc/known_i
 | `make ring-table-check` | Compares the committed ring table package with its generator |
 | `make mutants` | Runs the one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_ready.txt` |
 | `make synth` | Synthesis at 16 and 24 cores against the constraints in `syn/` |
+| `make pnr` | Synthesis and layout of the top at 2 cores on ASAP7 with the OpenROAD flow and `pnr/config.mk`, the sign-off check of the routed layout at the slow and fast corners, equivalence of the routed netlist with the RTL, and `make gls` (not run in CI, see [doc/layout.rst](doc/layout.rst)) |
+| `make gls` | The gate-level runs on the synthesized 2-core netlist: one top-level test and the reset check from an unknown state (not run in CI) |
 | `make payload-share` | The 200-pattern payload-share runs at 16 tiles |
 | `make pattern-coverage` | Stuck-at coverage of a compare pattern set |
 | `make coverage` | Verilator line and branch coverage of the RTL (not run in CI) |
@@ -64,9 +66,14 @@ Each figure below was measured on this tree by the make target named with it.
 | Widest legal fields through 16 nodes in steady state | one word per cycle | no cycle lost over 6,652 words | `make test` (`full_rate_widest`) |
 | Payload share over the 200-pattern set of the requirement, 16 tiles, compare mode, mask reload on and off | at least 97 % | 98.819 % and 98.818 %, no capture stall | `make payload-share` |
 | Stuck-at coverage of a 20-pattern compare set on the capture netlist | none set | 94.45 % | `make pattern-coverage` |
-| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 261,531 cells, worst setup slack +390.4 ps | `make synth` |
-| Synthesis at 24 cores, same corner and clock | no negative slack | 388,606 cells, worst setup slack +135.5 ps | `make synth` |
+| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 261,854 cells, worst setup slack +242.8 ps | `make synth` |
+| Synthesis at 24 cores, same corner and clock | no negative slack | 389,275 cells, worst setup slack +72.2 ps | `make synth` |
+| Layout of the top at 2 cores, ASAP7 (37,643 cells after synthesis, 45,145 after layout without fill and tap cells) | every net routed, no router DRC violation | 45,867 signal nets, 0 unrouted, 0 router DRC violations | `make pnr` |
+| Setup and hold slack of the routed 2-core layout at 400 MHz, slow (WC) and fast (BC) corner, reset pins timed | no negative slack | setup +1,220.8 ps (WC) and +1,608.3 ps (BC), hold +56.7 ps (WC) and +26.0 ps (BC) | `make pnr` |
+| Routed 2-core netlist against the RTL | equivalent | equivalent (crossings between the clocks and glitches are not checked by the equivalence checker) | `make pnr` |
+| Top-level test `pattern_sets` (stream and compare, 6 patterns each) on the synthesized 2-core netlist with the kit's cell models, four-state, no cell delays | passes | passes, 646 egress words and 457 shifts checked | `make gls` |
+| Control outputs of the synthesized 2-core netlist after reset from an unknown state (scan enable, shift, four tile requests, `in_ready_o`, `out_valid_o`, `pready_o`, `pslverr_o`, `irq_o`, `tdo_o`) | all known | all known, and all but `in_ready_o` and `tdo_o` low, on 200 edges after reset | `make gls` |
 
-The 200-pattern payload-share runs take about a quarter of an hour each, so the regression runs the same tests over 20 patterns and `make payload-share` runs the full set. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed; layout, hold and the fast corner have not been run.
+The 200-pattern payload-share runs take about a quarter of an hour each, so the regression runs the same tests over 20 patterns and `make payload-share` runs the full set. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed. Layout, hold and the fast corner were measured at 2 cores only, because the 16 and 24-core tops are over the 40,000-cell limit of one layout (see [doc/layout.rst](doc/layout.rst)).
 
 See tools/ for the tools that run each step.
