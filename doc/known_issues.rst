@@ -13,8 +13,8 @@ Features not yet complete
 
 * Line and branch coverage (``make coverage``), the formal proofs
   (``make formal``) and the protocol models (``make model``) run outside CI.
-  The layout flow, equivalence checks and gate-level simulation are not
-  built.
+  So do the layout flow, its equivalence check and the gate-level runs
+  (``make pnr``, ``make gls``).
 
 Weaknesses found by the protocol models
 ---------------------------------------
@@ -73,3 +73,13 @@ Other weaknesses
   falling edge that the asynchronous reset waits for in simulation. It is not
   confirmed, and the default power-up of the TAP bench, which clocks TCK in
   reset, does not show it.
+* The layout, its timing at the slow and fast corners and its equivalence
+  check cover the top at 2 cores only, the largest size under the 40,000-cell
+  limit. The 16 and 24-core tops are timed by synthesis alone, before
+  placement and without hold or the fast corner.
+* The equivalence check runs with three clocks and so does not look for
+  glitches on clocks and resets or check the crossings between the clocks.
+* The gate-level runs use no cell delays, and the routed netlist is not
+  simulated. In them the testbench's verdict fault (used by one reset test)
+  fails at once, and the bound cross-domain edge checks of ``dv/checks/``
+  find no target in the netlist and do not run.
