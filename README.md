@@ -74,6 +74,6 @@ Each figure below was measured on this tree by the make target named with it.
 | Top-level test `pattern_sets` (stream and compare, 6 patterns each) on the synthesized 2-core netlist with the kit's cell models, four-state, no cell delays | passes | passes, 646 egress words and 457 shifts checked | `make gls` |
 | Control outputs of the synthesized 2-core netlist after reset from an unknown state (scan enable, shift, four tile requests, `in_ready_o`, `out_valid_o`, `pready_o`, `pslverr_o`, `irq_o`, `tdo_o`) | all known | all known, and all but `in_ready_o` and `tdo_o` low, on 200 edges after reset | `make gls` |
 
-The 200-pattern payload-share runs take about a quarter of an hour each, so the regression runs the same tests over 20 patterns and `make payload-share` runs the full set. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed. Layout, hold and the fast corner were measured at 2 cores only, because the 16 and 24-core tops are over the 40,000-cell limit of one layout (see [doc/layout.rst](doc/layout.rst)).
+The 200-pattern payload-share runs take about a quarter of an hour each, so the regression runs the same tests over 20 patterns and `make payload-share` runs the full set. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed. The 16 and 24-core tops are over the 40,000-cell limit of one layout, so `make pnr` lays out the whole top at 2 cores (37,643 cells, the largest size under the limit, with 3 cores at 53,246) rather than unit by unit, and layout, hold and the fast corner are measured at that size only (see [doc/layout.rst](doc/layout.rst)).
 
 See tools/ for the tools that run each step.
