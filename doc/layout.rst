@@ -119,8 +119,8 @@ Results
 -------
 
 Every figure below was measured at ``NumCores`` = 2 by ``make pnr`` on the
-tree that holds this section. The whole run took about 9 minutes with the
-layout on 4 cores.
+tree that holds this section. The whole run took 4 to 9 minutes on a shared
+machine, with the layout on 4 cores.
 
 .. list-table::
    :header-rows: 1
