@@ -198,11 +198,11 @@ After reset and after a header error the ingress is unsynchronized and
 compares the window with the SYNC code after every transfer. The window holds
 the last 32 bits received, so a SYNC word is found at any byte position (at any
 half-word position at 16-bit width). The SYNC word that ends the search is
-forwarded as a SYNC beat, and word assembly starts with the next transfer.
-Everything received before it is discarded.
+forwarded as a SYNC beat with ``resync`` set, and word assembly starts with
+the next transfer. Everything received before it is discarded.
 
 While synchronized, a SYNC word in a header position is forwarded as a SYNC
-beat. A word with the SYNC value anywhere else is data.
+beat with ``resync`` clear. A word with the SYNC value anywhere else is data.
 
 Framing and tags
 ~~~~~~~~~~~~~~~~
@@ -215,7 +215,7 @@ Framing and tags
      - Flags set
    * - SYNC
      - SYNC
-     - ``eop``
+     - ``eop``, ``resync`` when the SYNC ended a search
    * - DATA header
      - header
      - ``eop`` when the frame count is zero
@@ -237,7 +237,8 @@ Framing and tags
        accepted
 
 Every beat carries its width. Beats taken from the bus have ``launched``
-clear, and every beat leaves the ingress with the verdict at none.
+clear, and every beat leaves the ingress with the verdict at none. ``resync``
+is clear on every beat that is not a SYNC beat, and on every launched beat.
 
 A CONFIG packet is framed by its record count even when that count exceeds
 ``NumCores``, in which case it is rejected.
@@ -318,7 +319,10 @@ Tracker
 The tracker is the ingress's copy of the nodes' epoch rules (see Epoch
 protocol). It keeps an active epoch and a pending epoch with its frame length,
 each with a valid flag, and follows every beat that leaves on ``beat_o``,
-launched or not:
+launched or not. A loss of a source is taken from the same beats as at the
+nodes and makes the pending epoch invalid when its bit 3 names that source.
+The tracker keeps no retired flag, because a retired active epoch refuses a
+launch with that epoch just as an active one does.
 
 .. list-table:: Tracker events
    :header-rows: 1
@@ -329,6 +333,11 @@ launched or not:
        active set)
      - the packet's epoch and frame length become pending, replacing any
        earlier pending set
+   * - CONFIG CRC beat with ``cfg_ok`` clear, or with ``cfg_ok`` set and the
+       active epoch
+     - loss of the packet's source (``launched`` set for the registers)
+   * - SYNC beat with ``resync`` set
+     - loss of the stream source
    * - DATA header whose epoch and frame length equal the pending set's
      - the pending epoch becomes active and the pending set invalid
    * - any other beat, including a DATA header that matches the pending epoch

@@ -3,40 +3,58 @@ Epoch protocol
 
 Each node keeps an active set and a pending set. A set holds an epoch, the
 frame length and the node's own field (mode, mask reload, bit offset and
-width, with mode off when the CONFIG packet had no record for the node). After
-reset neither set is valid, so every DATA packet is stale until the first
-layout has been applied. The decisions below depend only on the order of beats
-in the stream, which every node sees identically, so the nodes cannot disagree
-about the layout of a frame.
+width, with mode off when the CONFIG packet had no record for the node). The
+active set also has a retired flag. After reset neither set is valid, so every
+DATA packet is stale until the first layout has been applied. The decisions
+below depend only on the order of beats in the stream, which every node sees
+identically, so the nodes cannot disagree about the layout of a frame.
+
+A set's source is the top bit of its epoch (header bit 28): 0 for a layout
+sent in the stream and 1 for a layout launched from the registers. The two
+sources share the one active set and the one pending set of a node.
 
 .. list-table:: Events at a node
    :header-rows: 1
 
    * - Event
      - Action
-   * - CONFIG packet, CRC beat, packet accepted by the ingress, epoch differs
-       from the active epoch (or no active set)
-     - the packet's set becomes pending, replacing any earlier pending set
-   * - CONFIG packet, CRC beat, packet accepted, epoch equals the active epoch
-     - nothing changes, configuration epoch error
-   * - CONFIG packet rejected by the ingress
-     - nothing changes (the ingress has raised the configuration error)
+   * - CONFIG packet, CRC beat with ``cfg_ok`` set, epoch differs from the
+       active epoch (or no active set)
+     - the packet's set becomes pending, replacing any earlier pending set of
+       either source
+   * - CONFIG packet, CRC beat with ``cfg_ok`` set, epoch equals the active
+       epoch (retired or not)
+     - loss of the packet's source, configuration epoch error
+   * - CONFIG packet, CRC beat with ``cfg_ok`` clear (rejected by the
+       ingress)
+     - loss of the packet's source (the ingress has raised the configuration
+       error)
+   * - SYNC beat with ``resync`` set
+     - loss of the stream source
+   * - SYNC beat with ``resync`` clear
+     - nothing changes
    * - DATA header, epoch equals the pending epoch and frame length equals the
        pending frame length
      - verdict apply: the pending set becomes the active set at this header,
-       the pending set becomes invalid, and the packet is processed with the
-       new layout
-   * - DATA header, epoch equals the active epoch (and not the pending one) and
-       frame length equals the active frame length
+       replacing the active set whether retired or not, the pending set
+       becomes invalid, and the packet is processed with the new layout
+   * - DATA header, epoch equals the epoch of an active set that is not
+       retired (and not the pending one), frame length equals the active frame
+       length
      - verdict active: the packet is processed
-   * - DATA header whose epoch selects a set but whose frame length differs
-       from that set's
+   * - DATA header whose epoch selects the pending set or an active set that
+       is not retired, but whose frame length differs from that set's
      - verdict stale, layout mismatch flag
-   * - DATA header with any other epoch
+   * - DATA header with any other epoch, including the epoch of a retired
+       set
      - verdict stale
    * - DATA packet with verdict stale
      - no extract, no insert, no shift word, stale flag. The egress drops the
        whole packet.
+
+The source of a CONFIG packet is given by its ``launched`` flag, which equals
+epoch bit 28 in every accepted packet. A packet from the bus with bit 28 set
+is rejected by the ingress and is a loss of the stream source.
 
 Applying a set costs no bubble. The gap between the last frame of one layout
 and the first frame of the next is the CRC word of the last frame and the next
@@ -46,6 +64,49 @@ Node 0 writes its verdict into the DATA header's tag. Every later node computes
 its own verdict, acts on it, and compares it with the tag. A difference raises
 the disagreement error. It cannot happen in correct operation and is tested by
 fault injection.
+
+Losses
+------
+
+A CONFIG packet that is not committed, and a search for SYNC, leave the intent
+of a source unknown. The lost packet may have been meant to replace the
+pending set, or to bring back the active epoch of a source whose epoch counter
+wraps. A loss of a source therefore acts on that source's sets only:
+
+* A pending set of the source becomes invalid.
+* An active set of the source that is not yet retired is retired.
+* A set of the other source is left as it is, active or pending.
+
+Every node learns of a loss at the same beat of the stream. The ingress tags
+it in stream order, with ``cfg_ok`` clear on the CRC beat of a rejected
+CONFIG packet and with ``resync`` on the SYNC beat that ends a search (see
+Stream and packets, Internal beats). The nodes decide a CONFIG packet with the
+active epoch themselves, from the same state. A search follows a header error
+of any packet and every bus reset, so a header error in a CONFIG or DATA
+packet is a loss of the stream source when the search ends. The SYNC that ends
+the search after a bus reset finds both sets invalid. The register source
+loses a layout only through a launched CONFIG packet that the content check
+rejects, because the ingress refuses a launch while a set is pending or with
+the active epoch (see Bus port, Launched packets).
+
+A retired set keeps every field, the node's mode included. Its core stays
+active for the tile controller, so the tile stays isolated, the core slice
+keeps its state, nothing is restored and no end marker is sent. No DATA header
+matches it. A CONFIG packet with the retired epoch is not committed, as with
+any active epoch. The next applied set replaces the retired one, and joining,
+leaving and the restart of a core are judged against the retired set's mode
+and mask reload exactly as for an active set. To resume, a source sends a
+CONFIG packet with an epoch other than the retired one and then its DATA.
+
+A pending set that is dropped was never applied. When it named a core that the
+active set has off, the tile controller restores the tile it had prepared.
+
+Software sees node 0's sets in the ``EPOCH`` register, whose ``ACTIVE_RETIRED``
+bit is set while the active set is retired. A loss that drops node 0's pending
+set or retires its active set raises the layout lost event, which sets ``ERR``
+bit 11 (``LAYOUT_LOST``) and, when enabled, the interrupt. A loss that finds
+nothing to drop or retire raises no event. DATA packets that meet a retired set
+are stale, so they set ``ERR`` bit 4 and are counted in ``STALE_CNT``.
 
 Joining and leaving
 -------------------

@@ -209,6 +209,11 @@ Meeting points
    * - layout sets of a node
      - two CONFIG packets before a DATA packet
      - the later accepted packet's set is pending
+   * - layout sets of a node
+     - an accepted CONFIG packet, then a lost CONFIG packet or a SYNC search
+       before a DATA packet
+     - the pending set of the lost packet's source is dropped and its active
+       set retired, and the DATA packet is stale. ``ERR`` bit 11 is set.
    * - owner of a core slice
      - an LBIST start pulse and a stream claim in the same cycle
      - the stream owns the core, the start is refused and ``LBIST_REFUSED``

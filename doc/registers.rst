@@ -226,8 +226,12 @@ describes.
      - ``LAUNCH_REFUSED``
      - a launch refused at the ingress, or a ``LAUNCH`` write refused because
        a launch is outstanding
+   * - 11
+     - ``LAYOUT_LOST``
+     - a loss dropped node 0's pending set or retired its active set (see
+       Epoch protocol, Losses)
 
-Bits 6:0 and 10 are sticky. Each is set by a one-cycle event and is
+Bits 6:0, 10 and 11 are sticky. Each is set by a one-cycle event and is
 cleared by writing 1 to it. When an event and a clearing write meet in the
 same cycle the bit stays set, so no event is lost. Bits 9:7 follow the
 per-core bits one cycle later and are cleared only by clearing those.
@@ -238,14 +242,15 @@ per-core bits one cycle later and are cleared only by clearing those.
    * - Bits
      - Field
      - Meaning
-   * - 10:0
+   * - 11:0
      - ``ENABLE``
      - one enable per bit of ``ERR``
 
-``irq_o`` is the registered OR of ``ERR[10:0]`` ANDed with ``IRQ_EN[10:0]``. It
+``irq_o`` is the registered OR of ``ERR[11:0]`` ANDed with ``IRQ_EN[11:0]``. It
 rises one cycle after an enabled bit is set (two cycles for bits 9:7) and
 falls one cycle after the last enabled bit is cleared (two cycles for bits
-9:7). Enabling bit 8 gives an interrupt at the end of every LBIST run.
+9:7). Enabling bit 8 gives an interrupt at the end of every LBIST run, and
+enabling bit 11 one at every loss that leaves a source without its layout.
 
 .. list-table:: ``STALE_CNT`` and ``CRC_CNT``
    :header-rows: 1
@@ -256,7 +261,8 @@ falls one cycle after the last enabled bit is cleared (two cycles for bits
    * - 15:0
      - ``COUNT``
      - number of stale events (``STALE_CNT``) or CRC events (``CRC_CNT``),
-       saturating at ``0xFFFF``
+       saturating at ``0xFFFF``. A DATA packet that meets a retired set is a
+       stale event.
 
 An event in the same cycle as a ``COUNTER_CLEAR`` write is counted after the
 clear, so the counter then reads 1.
@@ -273,6 +279,9 @@ clear, so the counter then reads 1.
    * - 4
      - ``ACTIVE_VALID``
      - node 0 has an active set
+   * - 5
+     - ``ACTIVE_RETIRED``
+     - node 0's active set is retired. ``ACTIVE`` still shows its epoch.
    * - 11:8
      - ``PENDING``
      - epoch of node 0's pending set
@@ -388,6 +397,9 @@ ascending node order, and the CRC word. Launch rules:
   (``CFG_REJECT``) and ``REJECTED``. The nodes commit nothing.
 * A stream CONFIG packet that arrives later replaces a launched pending layout,
   as it replaces any pending layout. The change is seen in ``EPOCH``.
+* A launched CONFIG packet rejected by the content check is a loss of the
+  register source. It retires an active launched layout and sets ``ERR``
+  bit 11. A loss in the stream leaves launched layouts as they are.
 * A bus reset clears the staging registers, ``LAUNCH_STATUS`` and an
   outstanding launch. A launched packet cut by the reset is lost with the rest
   of the ingress contents.

@@ -34,7 +34,9 @@ After reset and after any header error the ingress is unsynchronized. It then
 compares the last 32 bits received, in stream order, with the SYNC code after
 every lane transfer, and discards everything it receives. On a match it takes
 the matching bits as one word, starts word assembly at the next transfer, and
-is synchronized. This finds SYNC even when the source resumed in the middle of
+is synchronized. The matching word is forwarded as a SYNC beat tagged
+``resync``, which tells every node that packets may have been lost before it.
+This finds SYNC even when the source resumed in the middle of
 a word, for example after a reset of the bus domain alone.
 
 While synchronized, a SYNC word may appear wherever a packet header may. It is
@@ -178,7 +180,8 @@ every rule below holds.
   frame length).
 
 A rejected CONFIG packet commits nothing anywhere and raises the configuration
-error flag.
+error flag. The nodes treat it as a loss of its source (see Epoch protocol,
+Losses).
 
 Internal beats
 --------------
@@ -204,6 +207,8 @@ ready path crosses more than one stage.
      - on CRC beats, the ingress CRC check passed
    * - cfg_ok
      - on a CONFIG packet's CRC beat, the packet was accepted
+   * - resync
+     - on a SYNC beat, the SYNC ended a search after reset or a header error
    * - width
      - the width the word arrived in
    * - launched

@@ -77,8 +77,9 @@
 #define CPN_ERR_CORE                0x00000080u
 #define CPN_ERR_LBIST_DONE          0x00000100u
 #define CPN_ERR_LBIST_REFUSED       0x00000200u
+#define CPN_ERR_LAYOUT_LOST         0x00000800u
 #define CPN_ERR_W1C_MASK            0x0000007Fu
-#define CPN_IRQ_EN_MASK             0x000007FFu
+#define CPN_IRQ_EN_MASK             0x00000FFFu
 
 /* STALE_CNT and CRC_CNT */
 #define CPN_COUNT_MASK              0x0000FFFFu
@@ -87,6 +88,7 @@
 #define CPN_EPOCH_ACTIVE_SHIFT      0u
 #define CPN_EPOCH_ACTIVE_MASK       0x0000000Fu
 #define CPN_EPOCH_ACTIVE_VALID      0x00000010u
+#define CPN_EPOCH_ACTIVE_RETIRED    0x00000020u
 #define CPN_EPOCH_PENDING_SHIFT     8u
 #define CPN_EPOCH_PENDING_MASK      0x00000F00u
 #define CPN_EPOCH_PENDING_VALID     0x00001000u

@@ -173,6 +173,7 @@ package cpn_pkg;
   // one layout set as a node keeps it
   typedef struct packed {
     logic                     valid;
+    logic                     retired;
     logic [EpochW-1:0]        epoch;
     logic [FrameLenW-1:0]     frame_len_m1;
     mode_e                    mode;
@@ -190,6 +191,7 @@ package cpn_pkg;
 
   // bus-domain event flags, one cycle each
   typedef struct packed {
+    logic layout_lost;
     logic disagree;
     logic layout_mismatch;
     logic stale;

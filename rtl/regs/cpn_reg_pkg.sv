@@ -59,7 +59,8 @@ package cpn_reg_pkg;
   localparam int unsigned ErrLbistDoneBit = 8;
   localparam int unsigned ErrLbistRefusedBit = 9;
   localparam int unsigned ErrLaunchRefusedBit = 10;
-  localparam int unsigned ErrW = 11;
+  localparam int unsigned ErrLayoutLostBit = 11;
+  localparam int unsigned ErrW = 12;
 
   // STALE_CNT and CRC_CNT
   localparam int unsigned CounterW = 16;
@@ -67,6 +68,7 @@ package cpn_reg_pkg;
   // EPOCH
   localparam int unsigned EpochActiveLsb = 0;
   localparam int unsigned EpochActiveValidBit = 4;
+  localparam int unsigned EpochActiveRetiredBit = 5;
   localparam int unsigned EpochPendingLsb = 8;
   localparam int unsigned EpochPendingValidBit = 12;
 

@@ -202,6 +202,7 @@ module cpn_regs
   logic                              lbist_done_summary_q;
   logic                              lbist_refused_summary_q;
   logic                              launch_refused_q;
+  logic                              layout_lost_q;
   logic   [     ErrW-1:0]            irq_en_q;
   logic   [ CounterW-1:0]            stale_count_q;
   logic   [ CounterW-1:0]            crc_count_q;
@@ -245,9 +246,14 @@ module cpn_regs
   assign refused = width_refused | core_refused | stage_refused;
   assign access_err = (dec_q.sel == SelNone) | refused;
   assign perform = dec_q.valid & dec_q.write & ~access_err;
-  assign evt_bits = evt_i;
+  assign evt_bits = evt_i[ErrEventW-1:0];
   assign err_word = {
-    launch_refused_q, lbist_refused_summary_q, lbist_done_summary_q, summary_q, err_q
+    layout_lost_q,
+    launch_refused_q,
+    lbist_refused_summary_q,
+    lbist_done_summary_q,
+    summary_q,
+    err_q
   };
   assign counter_clear = perform & (dec_q.sel == SelCtrl) & dec_q.wdata[CtrlCounterClearBit];
 
@@ -270,6 +276,7 @@ module cpn_regs
       SelEpoch: begin
         rdata[EpochActiveLsb+:EpochW] = active_i.epoch;
         rdata[EpochActiveValidBit] = active_i.valid;
+        rdata[EpochActiveRetiredBit] = active_i.retired;
         rdata[EpochPendingLsb+:EpochW] = pending_i.epoch;
         rdata[EpochPendingValidBit] = pending_i.valid;
       end
@@ -339,6 +346,19 @@ module cpn_regs
     end else begin
       launch_refused_q <= (launch_refused_q && !launch_refused_clear) || launch_collision ||
                           (launch_done_i && launch_refused_i);
+    end
+  end
+
+  // layout losses at node 0, sticky like the stream events
+  logic layout_lost_clear;
+
+  assign layout_lost_clear = perform && (dec_q.sel == SelErr) && dec_q.wdata[ErrLayoutLostBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layout_lost_q <= 1'b0;
+    end else begin
+      layout_lost_q <= (layout_lost_q && !layout_lost_clear) || evt_i.layout_lost;
     end
   end
 

@@ -242,6 +242,7 @@ module cpn_top
     stream_evt.stale = node_evt[0].stale;
     stream_evt.layout_mismatch = node_evt[0].layout_mismatch;
     stream_evt.cfg_epoch = node_evt[0].cfg_epoch;
+    stream_evt.layout_lost = node_evt[0].layout_lost;
     stream_evt.disagree = 1'b0;
     for (int unsigned c = 0; c < NumCores; c++) begin
       stream_evt.disagree |= node_evt[c].disagree;
