@@ -28,6 +28,7 @@ package cpn_model_pkg;
   localparam int unsigned ErrDisagree = 6;
   localparam int unsigned ErrCore = 7;
   localparam int unsigned ErrLaunchRefused = 10;
+  localparam int unsigned ErrLayoutLost = 11;
 
   typedef bit [StateW-1:0] state_t;
 
@@ -46,6 +47,7 @@ package cpn_model_pkg;
 
   typedef struct {
     bit          valid;
+    bit          retired;
     bit [3:0]    epoch;
     int unsigned frame_words;
     field_t      field[MaxCores];
@@ -652,6 +654,7 @@ package cpn_model_pkg;
     // registers
     bit [7:0] err;
     bit launch_refused;
+    bit layout_lost;
     bit config_accepted;
     bit launching;
     int unsigned stale_count;
@@ -669,6 +672,9 @@ package cpn_model_pkg;
     int unsigned applies;
     int unsigned joins;
     int unsigned leaves;
+    int unsigned losses;
+    int unsigned retirements;
+    int unsigned drops;
 
     function new(int unsigned num_cores);
       this.num_cores = num_cores;
@@ -681,6 +687,9 @@ package cpn_model_pkg;
       applies = 0;
       joins = 0;
       leaves = 0;
+      losses = 0;
+      retirements = 0;
+      drops = 0;
       packet_count = 0;
       frame_count = 0;
       reset_state();
@@ -688,6 +697,7 @@ package cpn_model_pkg;
 
     function void clear_layout(ref layout_t layout);
       layout.valid = 1'b0;
+      layout.retired = 1'b0;
       layout.epoch = '0;
       layout.frame_words = 0;
       for (int c = 0; c < MaxCores; c++) begin
@@ -709,6 +719,7 @@ package cpn_model_pkg;
       clear_layout(staged);
       err = '0;
       launch_refused = 1'b0;
+      layout_lost = 1'b0;
       config_accepted = 1'b0;
       launching = 1'b0;
       stale_count = 0;
@@ -740,6 +751,8 @@ package cpn_model_pkg;
           assembled_bits = 0;
           assembly = '0;
           ingress_word(SyncCode, width);
+          // the SYNC that ends a search carries resync
+          source_lost(1'b0);
         end
         return;
       end
@@ -851,16 +864,39 @@ package cpn_model_pkg;
       end
     endfunction
 
+    // A CONFIG that is not committed is a loss of the source it came from, which is the
+    // launched flag and not the epoch's top bit: a bus CONFIG with bit 28 set is a stream loss.
     function void config_end(bit accepted);
       config_accepted = accepted && !(active.valid && active.epoch == staged.epoch);
       if (!accepted) begin
         err[ErrCfgReject] = 1'b1;
+        source_lost(launching);
       end else if (active.valid && active.epoch == staged.epoch) begin
         err[ErrCfgEpoch] = 1'b1;
+        source_lost(launching);
       end else begin
         pending = staged;
         pending.valid = 1'b1;
+        pending.retired = 1'b0;
       end
+    endfunction
+
+    // loss of a source: its pending set is dropped and its active set retired
+    function void source_lost(bit source);
+      bit changed;
+      changed = 1'b0;
+      losses++;
+      if (pending.valid && pending.epoch[3] == source) begin
+        clear_layout(pending);
+        drops++;
+        changed = 1'b1;
+      end
+      if (active.valid && !active.retired && active.epoch[3] == source) begin
+        active.retired = 1'b1;
+        retirements++;
+        changed = 1'b1;
+      end
+      if (changed) layout_lost = 1'b1;
     endfunction
 
     function void data_header(bit [31:0] word, int unsigned width);
@@ -877,7 +913,7 @@ package cpn_model_pkg;
           verdict = VerdictStale;
           err[ErrLayout] = 1'b1;
         end
-      end else if (active.valid && epoch == active.epoch) begin
+      end else if (active.valid && !active.retired && epoch == active.epoch) begin
         if (length == active.frame_words) verdict = VerdictActive;
         else begin
           verdict = VerdictStale;
@@ -1059,6 +1095,7 @@ package cpn_model_pkg;
       bit core_error;
       value = {24'd0, err};
       value[ErrLaunchRefused] = launch_refused;
+      value[ErrLayoutLost] = layout_lost;
       core_error = 1'b0;
       for (int c = 0; c < num_cores; c++) begin
         core_error |= core[c].refused | core[c].occ_timeout;
@@ -1072,6 +1109,7 @@ package cpn_model_pkg;
       value = '0;
       value[3:0] = active.valid ? active.epoch : 4'd0;
       value[4] = active.valid;
+      value[5] = active.valid && active.retired;
       value[11:8] = pending.valid ? pending.epoch : 4'd0;
       value[12] = pending.valid;
       return value;

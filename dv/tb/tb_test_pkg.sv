@@ -709,17 +709,22 @@ package tb_test_pkg;
       expect_restored(num_cores - 1);
     endtask
 
-    // random layouts, widths and backpressure from the seed
+    // random layouts, widths and backpressure from the seed. With +inject=N a CONFIG packet
+    // and each DATA packet get a CRC or header error with N percent, and the model judges them.
     task test_random_layouts();
       layout_t next;
       int unsigned offset;
       int unsigned size;
       int unsigned epochs;
+      int unsigned inject;
+      int unsigned injected;
       bit [3:0] epoch;
       bit any;
+      if (!$value$plusargs("inject=%d", inject)) inject = 0;
+      if (!$value$plusargs("epochs=%d", epochs)) epochs = 6;
+      injected = 0;
       epoch = 4'd0;
       start_link();
-      epochs = 6;
       for (int e = 0; e < epochs; e++) begin
         ready_percent = random_range(30, 100);
         valid_percent = random_range(50, 100);
@@ -749,8 +754,20 @@ package tb_test_pkg;
           streams[c].add_words(random_range(40, 120));
         end
         set_width((($urandom % 3) == 0) ? 8 : (($urandom % 2) == 0) ? 16 : 32);
-        send_config(next);
-        send_data(next, streams, frames_for(next, num_cores, streams), random_range(1, 6));
+        if (inject == 0) begin
+          send_config(next);
+          send_data(next, streams, frames_for(next, num_cores, streams), random_range(1, 6));
+        end else begin
+          if (($urandom % 100) < inject) begin
+            injected++;
+            if ($urandom % 2) send_config(next, 1'b1);
+            else send_config_broken(next);
+          end else begin
+            send_config(next);
+          end
+          send_data_injected(next, streams, frames_for(next, num_cores, streams),
+                             random_range(1, 6), inject, injected);
+        end
         for (int c = 0; c < num_cores; c++) begin
           if (streams[c] != null) streams[c].words.delete();
         end
@@ -760,6 +777,14 @@ package tb_test_pkg;
       stop_all((epoch % 7) + 1);
       finish_model();
       check_registers();
+      if (inject > 0) begin
+        check_loss_registers("end");
+        $display("%s: %0d errors injected, %0d stale packets, %0d applies, %0d losses, %0d retired, %0d dropped",
+                 test_name, injected, model.stale_count, model.applies, model.losses,
+                 model.retirements, model.drops);
+        require(injected > 0, "no error was injected");
+        require(model.applies > 1, "no layout after the first was applied");
+      end
     endtask
 
     // pattern sets from the pattern tool, checked against the file and the model
@@ -896,6 +921,8 @@ package tb_test_pkg;
 
     `include "tb_mutant_tests.svh"
 
+    `include "tb_epoch_tests.svh"
+
     task run_test();
       case (test_name)
         "smoke": test_smoke();
@@ -941,6 +968,11 @@ package tb_test_pkg;
         "launch_basic": test_launch_basic();
         "launch_refusals": test_launch_refusals();
         "launch_race": test_launch_race();
+        "epoch_lost_replacement": test_epoch_lost_replacement();
+        "epoch_active_config": test_epoch_active_config();
+        "epoch_lost_wraps_active": test_epoch_lost_wraps_active();
+        "epoch_header_sync": test_epoch_header_sync();
+        "epoch_launch_loss": test_epoch_launch_loss();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();

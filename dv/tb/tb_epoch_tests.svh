@@ -1,0 +1,400 @@
+    // epoch losses
+
+    longint quiet_shifts[MaxCores];
+    int unsigned quiet_captures[MaxCores];
+    int unsigned quiet_resets[MaxCores];
+    int unsigned quiet_stale;
+    int unsigned loss_checks;
+
+    // The same modes and mask reloads in every variant, so a core keeps its test across the
+    // layouts. Variants 1 and 2 share their frame length and differ in the fields.
+    function layout_t loss_layout(bit [3:0] epoch, int unsigned variant);
+      layout_t layout;
+      int unsigned last;
+      last = num_cores - 1;
+      case (variant)
+        0: begin
+          layout = empty_layout(epoch, 3);
+          set_field(layout, 0, ModeStream, 1'b1, 0, 32);
+          set_field(layout, last, ModeCompare, 1'b0, 40, 48);
+        end
+        1: begin
+          layout = empty_layout(epoch, 2);
+          set_field(layout, 0, ModeStream, 1'b1, 8, 16);
+          set_field(layout, last, ModeCompare, 1'b0, 32, 24);
+        end
+        default: begin
+          layout = empty_layout(epoch, 2);
+          set_field(layout, 0, ModeStream, 1'b1, 0, 8);
+          set_field(layout, last, ModeCompare, 1'b0, 16, 48);
+        end
+      endcase
+      return layout;
+    endfunction
+
+    // a DATA packet that no core may take, so it uses no stream words
+    task send_stale_data(bit [3:0] epoch, int unsigned frame_words, int unsigned frames);
+      bit [31:0] payload[$];
+      bit [31:0] words[$];
+      for (int i = 0; i < frame_words * frames; i++) payload.push_back($urandom);
+      data_packet(words, epoch, frame_words, payload);
+      send_words(words);
+    endtask
+
+    // a packet whose header fails its check code, then the SYNC that ends the search
+    task send_broken(bit [31:0] words[$]);
+      words[0] = words[0] ^ 32'h0000_0001;
+      send_words(words);
+      send_sync();
+    endtask
+
+    task send_config_broken(layout_t layout);
+      bit [31:0] words[$];
+      config_packet(words, layout, num_cores);
+      send_broken(words);
+    endtask
+
+    task send_data_broken(layout_t layout, int unsigned frames);
+      bit [31:0] payload[$];
+      bit [31:0] words[$];
+      for (int i = 0; i < layout.frame_words * frames; i++) payload.push_back($urandom);
+      data_packet(words, layout.epoch, layout.frame_words, payload);
+      send_broken(words);
+    endtask
+
+    // tile counters once everything sent has left and any capture is over
+    task quiet_begin();
+      wait_egress_idle();
+      wait_cycles(600);
+      for (int c = 0; c < num_cores; c++) begin
+        quiet_shifts[c] = tile_shifts[c];
+        quiet_captures[c] = tile_captures[c];
+        quiet_resets[c] = tile_resets[c];
+      end
+      quiet_stale = model.stale_count;
+    endtask
+
+    // no chain bit moved since quiet_begin, and the tiles of active cores stayed isolated
+    task quiet_end(string what, int unsigned stale_packets);
+      wait_egress_idle();
+      wait_cycles(600);
+      for (int c = 0; c < num_cores; c++) begin
+        if (tile_shifts[c] != quiet_shifts[c] || tile_captures[c] != quiet_captures[c] ||
+            tile_resets[c] != quiet_resets[c]) begin
+          check_fail($sformatf("%s: tile %0d moved (%0d shifts, %0d captures, %0d resets)", what,
+                               c, tile_shifts[c] - quiet_shifts[c],
+                               tile_captures[c] - quiet_captures[c],
+                               tile_resets[c] - quiet_resets[c]));
+        end
+        if (model.core_on[c] && !(vif.iso_req[c] && vif.iso_ack[c])) begin
+          check_fail($sformatf("%s: tile %0d of an active core is not isolated", what, c));
+        end
+      end
+      require(model.stale_count == quiet_stale + stale_packets,
+              $sformatf("%s: the model judged %0d packets stale, the test sent %0d stale", what,
+                        model.stale_count - quiet_stale, stale_packets));
+      loss_checks++;
+    endtask
+
+    // ERR with bit 11, EPOCH with bit 5, and the interrupt of bit 11 alone
+    task check_loss_registers(string what);
+      bit [31:0] errors;
+      errors = model.err_register();
+      apb_expect(RegErr, errors, 32'h0000_0C7F, {what, ": ERR"});
+      apb_expect(RegEpoch, model.epoch_register(), 32'h0000_1F3F, {what, ": EPOCH"});
+      apb_expect(RegStaleCount, model.stale_count, 32'h0000_FFFF, {what, ": STALE_CNT"});
+      apb_write(RegIrqEn, 32'h1 << ErrLayoutLost);
+      wait_cycles(8);
+      if (vif.irq !== errors[ErrLayoutLost]) begin
+        check_fail($sformatf("%s: irq_o %b with ERR bit 11 %b enabled alone", what, vif.irq,
+                             errors[ErrLayoutLost]));
+      end
+      apb_write(RegIrqEn, 32'h0);
+      loss_checks++;
+    endtask
+
+    task clear_layout_lost();
+      apb_write(RegErr, 32'h1 << ErrLayoutLost);
+      model.layout_lost = 1'b0;
+    endtask
+
+    // layout A in force, the cores part of the way into their tests
+    task loss_start(int unsigned patterns = 4);
+      ready_percent = 85;
+      valid_percent = 90;
+      loss_checks = 0;
+      start_link();
+      layout_now = loss_layout(4'd1, 0);
+      new_streams(layout_now, patterns);
+      send_config(layout_now);
+      send_data(layout_now, streams, 24, 4);
+    endtask
+
+    // a new layout of the source picks the tests up where they stopped
+    task loss_resume(bit [3:0] epoch, int unsigned variant, int unsigned frames);
+      layout_now = loss_layout(epoch, variant);
+      send_config(layout_now);
+      send_data(layout_now, streams, frames, 4);
+    endtask
+
+    task loss_finish(bit [3:0] stop_epoch);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      stop_all(stop_epoch);
+      finish_model();
+      check_registers();
+      check_loss_registers("end");
+      expect_captures(0, 3);
+      expect_captures(num_cores - 1, 3);
+      for (int c = 0; c < num_cores; c++) expect_restored(c);
+      $display("%s: %0d loss checks, %0d losses, %0d retired, %0d pending dropped", test_name,
+               loss_checks, model.losses, model.retirements, model.drops);
+      require(model.retirements > 0, "no active set was retired");
+    endtask
+
+    // a good CONFIG E2, then its replacement lost to a bad CRC word, then to a header error
+    task test_epoch_lost_replacement();
+      layout_t meant;
+      loss_start();
+      layout_now = loss_layout(4'd2, 1);
+      send_config(layout_now);
+      quiet_begin();
+      check_loss_registers("E2 pending");
+      require(model.pending.valid && model.pending.epoch == 4'd2, "CONFIG E2 is not pending");
+
+      meant = loss_layout(4'd2, 2);
+      send_config(meant, 1'b1);
+      send_stale_data(4'd2, meant.frame_words, 3);
+      send_stale_data(4'd1, 3, 2);
+      send_stale_data(4'd1, 4, 1);
+      quiet_end("bad CRC", 3);
+      require(!model.pending.valid && model.active.retired, "the bad CRC lost nothing");
+      require(!model.err[ErrLayout], "a retired set raised a layout mismatch");
+      check_loss_registers("bad CRC");
+      clear_layout_lost();
+      check_loss_registers("ERR bit 11 cleared");
+
+      // the source starts over with a new epoch
+      loss_resume(4'd3, 1, 12);
+      layout_now = loss_layout(4'd4, 2);
+      send_config(layout_now);
+      quiet_begin();
+      meant = loss_layout(4'd4, 1);
+      send_config_broken(meant);
+      send_stale_data(4'd4, meant.frame_words, 2);
+      send_stale_data(4'd3, meant.frame_words, 2);
+      quiet_end("header error in the replacement", 2);
+      require(model.err[ErrHeader], "no header error");
+      require(!model.pending.valid && model.active.retired && model.active.epoch == 4'd3,
+              "the header error lost nothing");
+      check_loss_registers("header error");
+
+      loss_resume(4'd5, 1, 10);
+      loss_finish(4'd6);
+    endtask
+
+    // an accepted CONFIG with the active epoch, then DATA of that epoch
+    task test_epoch_active_config();
+      layout_t again;
+      loss_start();
+      quiet_begin();
+      again = loss_layout(4'd1, 1);
+      send_config(again);
+      send_stale_data(4'd1, 3, 2);
+      send_stale_data(4'd1, again.frame_words, 2);
+      quiet_end("CONFIG with the active epoch", 2);
+      require(model.err[ErrCfgEpoch] && model.active.retired, "the active set was not retired");
+      check_loss_registers("CONFIG with the active epoch");
+      clear_layout_lost();
+
+      // the retired epoch commits nothing and finds nothing left to lose
+      quiet_begin();
+      send_config(again);
+      send_stale_data(4'd1, again.frame_words, 1);
+      quiet_end("CONFIG with the retired epoch", 1);
+      require(!model.layout_lost && !model.pending.valid, "the retired epoch was committed");
+      check_loss_registers("CONFIG with the retired epoch");
+
+      loss_resume(4'd2, 1, 12);
+      loss_finish(4'd3);
+    endtask
+
+    // two CONFIG packets lost in a row bring the source back to the active epoch
+    task test_epoch_lost_wraps_active();
+      layout_t meant;
+      loss_start();
+      quiet_begin();
+      send_config(loss_layout(4'd2, 1), 1'b1);
+      send_stale_data(4'd2, 2, 2);
+      meant = loss_layout(4'd1, 1);
+      send_config(meant, 1'b1);
+      send_stale_data(4'd1, meant.frame_words, 2);
+      send_stale_data(4'd1, 3, 2);
+      quiet_end("two lost CONFIG packets", 3);
+      require(model.losses >= 3 && model.active.retired && model.active.epoch == 4'd1,
+              "the lost packets retired nothing");
+      check_loss_registers("two lost CONFIG packets");
+
+      // the same with the last CONFIG good: an accepted packet with the retired epoch
+      clear_layout_lost();
+      quiet_begin();
+      send_config(loss_layout(4'd2, 2), 1'b1);
+      send_config(meant);
+      send_stale_data(4'd1, meant.frame_words, 2);
+      quiet_end("good CONFIG with the retired epoch", 1);
+      require(model.err[ErrCfgEpoch] && !model.pending.valid, "CONFIG E1 was committed");
+      check_loss_registers("good CONFIG with the retired epoch");
+
+      loss_resume(4'd3, 1, 12);
+      loss_finish(4'd4);
+    endtask
+
+    // a header error and the SYNC search, then DATA of the old active epoch
+    task test_epoch_header_sync();
+      layout_t old;
+      loss_start();
+      old = layout_now;
+      quiet_begin();
+      send_data_broken(old, 2);
+      send_stale_data(4'd1, old.frame_words, 3);
+      quiet_end("header error in DATA", 1);
+      require(model.active.retired && model.err[ErrHeader], "the header error retired nothing");
+      check_loss_registers("header error in DATA");
+      clear_layout_lost();
+
+      // from the middle of a word at 8-bit width, with nothing left to retire
+      set_width(8);
+      quiet_begin();
+      send_lanes(32'h5A);
+      send_lanes(32'h96);
+      send_data_broken(old, 1);
+      send_stale_data(4'd1, old.frame_words, 1);
+      quiet_end("second search", 1);
+      require(!model.layout_lost, "a second loss found something to retire");
+      check_loss_registers("second search");
+      set_width(32);
+
+      loss_resume(4'd2, 1, 12);
+      loss_finish(4'd3);
+    endtask
+
+    // a launched layout in force while the stream loses packets, and the LAUNCH refusals
+    task test_epoch_launch_loss();
+      layout_t launched;
+      layout_t second;
+      layout_t stream_layout;
+      layout_t broken;
+      ready_percent = 85;
+      valid_percent = 90;
+      loss_checks = 0;
+      launch_checks = 0;
+      start_link();
+      wait_cycles(100);
+
+      // launched epoch 0xB active, stream DATA under it
+      launched = loss_layout(4'hB, 0);
+      stage_layout(launched);
+      launch_now(launched, 1'b1, "launch 0xB");
+      require(model.active.valid && model.active.epoch == 4'hB, "0xB is not active");
+      layout_now = launched;
+      new_streams(layout_now, 5);
+      send_data(layout_now, streams, 16, 4);
+
+      // a stream header error and search leave the launched layout in force
+      send_data_broken(layout_now, 1);
+      send_data(layout_now, streams, 8, 4);
+      wait_egress_idle();
+      require(!model.active.retired && !model.layout_lost, "a stream loss touched 0xB");
+      check_loss_registers("stream search under 0xB");
+
+      // a stream CONFIG pending, the LAUNCH refused, the CONFIG replacement lost and LAUNCH 0xC
+      // accepted: the tracker dropped the stream pending set with the nodes
+      stream_layout = loss_layout(4'd2, 1);
+      send_config(stream_layout);
+      second = loss_layout(4'hC, 1);
+      stage_layout(second);
+      launch_now(second, 1'b0, "launch over a stream pending set");
+      require(model.launch_refused, "the launch over a pending set was not refused");
+      clear_launch_refused();
+      send_config(loss_layout(4'd2, 2), 1'b1);
+      wait_tx_idle();
+      require(!model.pending.valid && !model.active.retired, "the stream loss took the wrong set");
+      check_loss_registers("stream pending dropped");
+      clear_layout_lost();
+      launch_now(second, 1'b0, "launch after the stream loss");
+      require(model.pending.valid && model.pending.epoch == 4'hC, "0xC not pending");
+      expect_launch_registers("0xC pending");
+
+      // the launched pending set survives a stream search and still refuses a LAUNCH
+      send_data_broken(layout_now, 1);
+      wait_tx_idle();
+      require(model.pending.valid && model.pending.epoch == 4'hC, "the search dropped 0xC");
+      launch_now(second, 1'b0, "launch over the launched pending set");
+      require(model.launch_refused, "the launch over 0xC pending was not refused");
+      clear_launch_refused();
+      layout_now = second;
+      send_data(layout_now, streams, 12, 4);
+      wait_egress_idle();
+      require(model.active.epoch == 4'hC && !model.active.retired, "0xC did not apply");
+      check_loss_registers("0xC active");
+
+      // a launched CONFIG rejected by content retires 0xC, and leaves the stream's sets alone
+      broken = loss_layout(4'hD, 1);
+      broken.field[0].width = 12;
+      stage_layout(broken);
+      quiet_begin();
+      launch_now(broken, 1'b0, "launch with a bad width");
+      send_stale_data(4'hC, second.frame_words, 2);
+      quiet_end("launched CONFIG rejected", 1);
+      require(model.active.retired && model.active.epoch == 4'hC, "0xC was not retired");
+      check_loss_registers("launched CONFIG rejected");
+      clear_layout_lost();
+
+      // a stream layout replaces the retired one; a launched loss then leaves it alone
+      layout_now = loss_layout(4'd3, 0);
+      send_config(layout_now);
+      send_data(layout_now, streams, 10, 4);
+      wait_egress_idle();
+      launch_now(broken, 1'b0, "launch with a bad width under a stream layout");
+      require(!model.active.retired && !model.layout_lost, "a launched loss touched E3");
+      check_loss_registers("launched loss under E3");
+      send_data(layout_now, streams, 8, 4);
+
+      stop_all(4'd4);
+      finish_model();
+      check_registers();
+      check_loss_registers("end");
+      expect_launch_registers("end");
+      for (int c = 0; c < num_cores; c++) expect_restored(c);
+      $display("%s: %0d loss checks, %0d launch checks", test_name, loss_checks, launch_checks);
+      require(model.retirements >= 1 && model.drops >= 1, "no loss retired or dropped a set");
+    endtask
+
+    // a DATA packet with a random error: a bad frame CRC, or a broken header and a search
+    task send_data_injected(layout_t layout, ref core_stream streams[MaxCores],
+                            input int unsigned frames, input int unsigned frames_per_packet,
+                            input int unsigned inject, ref int unsigned injected);
+      bit [31:0] payload[$];
+      bit [31:0] words[$];
+      int unsigned count;
+      int unsigned sent;
+      int bad_frame;
+      bit broken;
+      sent = 0;
+      do begin
+        count = (frames - sent > frames_per_packet) ? frames_per_packet : frames - sent;
+        payload.delete();
+        words.delete();
+        pack_frames(payload, layout, num_cores, count, streams);
+        bad_frame = -1;
+        broken = 1'b0;
+        if (($urandom % 100) < inject) begin
+          injected++;
+          if ($urandom % 2) bad_frame = $urandom % count;
+          else broken = 1'b1;
+        end
+        data_packet(words, layout.epoch, layout.frame_words, payload, bad_frame);
+        if (broken) send_broken(words);
+        else send_words(words);
+        sent += count;
+      end while (sent < frames);
+    endtask
