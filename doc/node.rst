@@ -157,13 +157,24 @@ Layout sets
 ~~~~~~~~~~~
 
 ``active_o`` and ``pending_o`` are ``layout_t`` registers with the valid bit,
-epoch, frame length, and the node's own mode, mask reload, bit offset and
-width. A set that is not valid reads all zero, so its mode reads off. The
-staged set of a CONFIG packet starts with mode off at the header and takes the
-record whose node number equals ``NodeId``. It becomes pending on the packet's
-CRC beat when the ingress accepted the packet and its epoch differs from the
-active epoch, and it becomes active at a DATA header with verdict apply, when
-the pending set becomes invalid.
+the retired bit, epoch, frame length, and the node's own mode, mask reload,
+bit offset and width. A set that is not valid reads all zero, so its mode
+reads off. The staged set of a CONFIG packet starts with mode off at the
+header and takes the record whose node number equals ``NodeId``. It becomes
+pending on the packet's CRC beat when the ingress accepted the packet and its
+epoch differs from the active epoch, and it becomes active at a DATA header
+with verdict apply, when the pending set becomes invalid.
+
+A loss (see Epoch protocol, Losses) is taken at a CONFIG CRC beat that does
+not commit, with the source given by the beat's ``launched`` flag, and at a
+SYNC beat with ``resync`` set, with the stream as source. It clears the
+pending set when bit 3 of its epoch names that source, and sets the retired
+bit of the active set under the same condition. The retired bit changes
+nothing else in the active set, so ``active_o.mode`` and the span keep their
+values, the core slice keeps the core claimed and the tile stays isolated.
+Only the verdict sees the bit, and a DATA header with the retired epoch is
+stale. The retired bit is never set in the pending set and is cleared when a
+set is applied.
 
 Events
 ~~~~~~
@@ -182,6 +193,8 @@ Events
    * - ``disagree``
      - ``NodeId`` above 0 and the node's verdict differs from the header's
        ``tag.verdict``
+   * - ``layout_lost``
+     - a loss cleared the pending set or retired the active set
    * - ``header``, ``crc``, ``cfg_reject``
      - always zero
 
@@ -291,14 +304,19 @@ Error cases
 
    * - Case
      - Node behaviour
-   * - DATA header with an epoch that selects no set
+   * - DATA header with an epoch that selects no set, or the epoch of a
+       retired set
      - verdict stale, ``stale`` pulse, packet passes untouched
    * - DATA header whose frame length differs from the selected set
      - verdict stale, ``stale`` and ``layout_mismatch`` pulses
    * - accepted CONFIG with the active epoch
-     - sets unchanged, ``cfg_epoch`` pulse
-   * - CONFIG rejected by the ingress, or cut short by a header error
-     - sets unchanged, the staged record is dropped at the next header
+     - loss of the packet's source, ``cfg_epoch`` pulse
+   * - CONFIG rejected by the ingress
+     - loss of the packet's source, the staged record is dropped at the next
+       header
+   * - CONFIG or DATA cut short by a header error
+     - the staged record is dropped at the next header, and the SYNC beat that
+       ends the search is a loss of the stream source
    * - own verdict differs from the tag (node above 0)
      - the node acts on its own verdict and pulses ``disagree``
    * - permit refused

@@ -97,6 +97,7 @@ module cpn_framer
           emit = 1'b1;
           tag.kind = BeatSync;
           tag.eop = 1'b1;
+          tag.resync = 1'b1;
           state_d = StHeader;
         end
 
@@ -242,6 +243,9 @@ module cpn_framer
   `CPN_ASSERT(FramerSyncWord,
               beat_valid_q && beat_q.tag.kind == BeatSync |-> beat_q.data == SyncWord, clk_i,
               rst_ni)
+  `CPN_ASSERT(FramerResyncOnSync,
+              beat_valid_q && beat_q.tag.resync |-> beat_q.tag.kind == BeatSync &&
+              !beat_q.tag.launched, clk_i, rst_ni)
   `CPN_ASSERT(FramerInsertBetween, insert_valid_i |-> between_o && !word_done_i, clk_i, rst_ni)
   `CPN_ASSERT(FramerErrorOnlyAtHeader, header_error_o |-> state_q == StHeader, clk_i, rst_ni)
 

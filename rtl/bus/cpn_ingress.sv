@@ -256,6 +256,9 @@ module cpn_ingress
   `CPN_ASSERT(IngressVerdictOnCrc,
               beat_valid_o && (out_tag.crc_ok || out_tag.cfg_ok) |-> out_tag.kind == BeatCrc,
               clk_i, rst_ni)
+  `CPN_ASSERT(IngressResyncOnSync,
+              beat_valid_o && out_tag.resync |-> out_tag.kind == BeatSync && !out_tag.launched,
+              clk_i, rst_ni)
   `CPN_ASSERT(IngressFrameFlags,
               beat_valid_o && (out_tag.sof || out_tag.eof) |-> out_tag.kind == BeatPayload, clk_i,
               rst_ni)

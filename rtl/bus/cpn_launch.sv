@@ -69,6 +69,7 @@ module cpn_launch
   logic        [   EpochW-1:0] config_epoch_q;
   logic        [FrameLenW-1:0] config_frame_q;
   logic                        expect_global_q;
+  logic                        in_config_q;
 
   // only the epoch, type and frame length fields matter here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,7 +79,11 @@ module cpn_launch
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        seen;
   logic                        seen_header;
+  logic                        config_crc;
   logic                        commit;
+  logic                        loss;
+  logic                        loss_launched;
+  logic                        pending_drop;
   logic                        apply;
 
   assign seen = beat_valid_i && beat_ready_i;
@@ -87,8 +92,16 @@ module cpn_launch
   assign seen_global = cfg_global_t'(beat_i.data);
   assign seen_header = seen && (beat_i.tag.kind == BeatHeader);
 
-  assign commit = seen && (beat_i.tag.kind == BeatCrc) && beat_i.tag.cfg_ok &&
+  assign config_crc = seen && in_config_q && (beat_i.tag.kind == BeatCrc);
+  assign commit = config_crc && beat_i.tag.cfg_ok &&
                   !(active_valid_q && (config_epoch_q == active_epoch_q));
+
+  // losses as at the nodes, the active epoch is kept because it still refuses a launch
+  assign loss = (config_crc && !commit) ||
+                (seen && (beat_i.tag.kind == BeatSync) && beat_i.tag.resync);
+  assign loss_launched = (beat_i.tag.kind == BeatCrc) && beat_i.tag.launched;
+  assign pending_drop = loss && pending_valid_q &&
+                        (pending_epoch_q[EpochW-1] == loss_launched);
   assign apply = seen_header && (seen_data.ptype == PktData) && pending_valid_q &&
                  (seen_data.epoch == pending_epoch_q) &&
                  (seen_data.frame_len_m1 == pending_frame_q);
@@ -103,7 +116,11 @@ module cpn_launch
       config_epoch_q  <= '0;
       config_frame_q  <= '0;
       expect_global_q <= 1'b0;
+      in_config_q     <= 1'b0;
     end else begin
+      if (seen && (beat_i.tag.kind inside {BeatHeader, BeatSync, BeatCrc})) begin
+        in_config_q <= seen_header && (seen_config.ptype == PktConfig);
+      end
       if (seen_header) begin
         expect_global_q <= seen_config.ptype == PktConfig;
         config_epoch_q  <= seen_config.epoch;
@@ -120,6 +137,8 @@ module cpn_launch
       end else if (apply) begin
         active_valid_q  <= 1'b1;
         active_epoch_q  <= pending_epoch_q;
+        pending_valid_q <= 1'b0;
+      end else if (pending_drop) begin
         pending_valid_q <= 1'b0;
       end
     end
@@ -321,6 +340,14 @@ module cpn_launch
   `CPN_ASSERT(LaunchPendingDiffers,
               pending_valid_q && active_valid_q |-> pending_epoch_q != active_epoch_q, clk_i,
               rst_ni)
+  `CPN_ASSERT(LaunchCommitOnConfig,
+              seen && beat_i.tag.cfg_ok |-> config_crc, clk_i, rst_ni)
+  `CPN_ASSERT(LaunchLossDropsSource,
+              loss |=> !(pending_valid_q && (pending_epoch_q[EpochW-1] == $past(loss_launched))),
+              clk_i, rst_ni)
+  `CPN_ASSERT(LaunchLossKeepsOther,
+              loss && (pending_epoch_q[EpochW-1] != loss_launched) |=> $stable(pending_valid_q),
+              clk_i, rst_ni)
   `CPN_ASSERT(LaunchCrcStep,
               step && (state_q inside {StHeader, StGlobal, StRecord}) |-> crc_next == crc32_word(
               crc_in, word_q), clk_i, rst_ni)

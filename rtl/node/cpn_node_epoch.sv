@@ -73,7 +73,7 @@ module cpn_node_epoch
   logic     mismatch;
 
   assign pending_hit = pending_q.valid && (data_hdr.epoch == pending_q.epoch);
-  assign active_hit  = active_q.valid && (data_hdr.epoch == active_q.epoch);
+  assign active_hit  = active_q.valid && !active_q.retired && (data_hdr.epoch == active_q.epoch);
 
   always_comb begin
     verdict  = VerdictStale;
@@ -190,6 +190,22 @@ module cpn_node_epoch
   assign config_same_epoch = active_q.valid && (config_epoch_q == active_q.epoch);
   assign config_commit = take_i && is_cfg_crc && beat_i.tag.cfg_ok && !config_same_epoch;
 
+  // A CONFIG packet that is not committed, and a SYNC that ends a search, leave
+  // the source's intent unknown. Its pending set is dropped and its active set
+  // retired, so no DATA packet runs under a layout the source meant to replace.
+  // The source of a set is its epoch's top bit, and a search hits the stream.
+  logic loss;
+  logic loss_launched;
+  logic pending_drop;
+  logic active_retire;
+
+  assign loss = take_i && ((is_cfg_crc && !(beat_i.tag.cfg_ok && !config_same_epoch)) ||
+                           (is_sync && beat_i.tag.resync));
+  assign loss_launched = is_cfg_crc && beat_i.tag.launched;
+  assign pending_drop = loss && pending_q.valid && (pending_q.epoch[EpochW-1] == loss_launched);
+  assign active_retire = loss && active_q.valid && !active_q.retired &&
+      (active_q.epoch[EpochW-1] == loss_launched);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
@@ -207,6 +223,14 @@ module cpn_node_epoch
       active_span_q <= pending_span_q;
       pending_q <= '0;
       pending_span_q <= '0;
+    end else begin
+      if (pending_drop) begin
+        pending_q <= '0;
+        pending_span_q <= '0;
+      end
+      if (active_retire) begin
+        active_q.retired <= 1'b1;
+      end
     end
   end
 
@@ -224,6 +248,7 @@ module cpn_node_epoch
       if (take_i && is_cfg_crc && beat_i.tag.cfg_ok && config_same_epoch) begin
         evt_q.cfg_epoch <= 1'b1;
       end
+      evt_q.layout_lost <= pending_drop || active_retire;
     end
   end
 
@@ -233,6 +258,21 @@ module cpn_node_epoch
               pending_q.valid && active_q.valid |-> pending_q.epoch != active_q.epoch, clk_i,
               rst_ni)
   `CPN_ASSERT(EpochInvalidOff, !active_q.valid |-> active_q.mode == ModeOff, clk_i, rst_ni)
+  `CPN_ASSERT(EpochRetiredValid, active_q.retired |-> active_q.valid, clk_i, rst_ni)
+  `CPN_ASSERT(EpochPendingNotRetired, !pending_q.retired && !staged_q.retired, clk_i, rst_ni)
+  `CPN_ASSERT(EpochRetiredNoMatch, active_q.retired && is_data_hdr && !pending_hit |->
+              verdict == VerdictStale, clk_i, rst_ni)
+  `CPN_ASSERT(EpochLossExclusive, loss |-> !config_commit && !apply, clk_i, rst_ni)
+  `CPN_ASSERT(EpochLossOwnSource,
+              loss |=> !(pending_q.valid && pending_q.epoch[EpochW-1] == $past(loss_launched)) &&
+              !(active_q.valid && !active_q.retired &&
+                active_q.epoch[EpochW-1] == $past(loss_launched)), clk_i, rst_ni)
+  `CPN_ASSERT(EpochLossOtherSource,
+              loss && (pending_q.epoch[EpochW-1] != loss_launched) |=> $stable(pending_q), clk_i,
+              rst_ni)
+  `CPN_ASSERT(EpochRetireKeepsFields,
+              active_retire |=> active_q.retired && (active_q.mode == $past(active_q.mode)) &&
+              (active_q.epoch == $past(active_q.epoch)) && $stable(active_span_q), clk_i, rst_ni)
   `CPN_ASSERT(EpochNoIdleSwitch, switch_o.valid |-> switch_o.marker || switch_o.restart, clk_i,
               rst_ni)
 

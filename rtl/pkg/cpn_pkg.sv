@@ -137,6 +137,7 @@ package cpn_pkg;
     logic       eop;
     logic       crc_ok;
     logic       cfg_ok;
+    logic       resync;
     width_e     width;
     logic       launched;
     verdict_e   verdict;
