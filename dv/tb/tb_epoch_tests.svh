@@ -48,6 +48,17 @@
       send_sync();
     endtask
 
+    // a broken DATA header with no SYNC behind it, so the ingress is left searching
+    task send_unsynced(layout_t layout);
+      bit [31:0] payload[$];
+      bit [31:0] words[$];
+      for (int i = 0; i < layout.frame_words; i++) payload.push_back($urandom);
+      data_packet(words, layout.epoch, layout.frame_words, payload);
+      words[0] = words[0] ^ 32'h0000_0001;
+      send_words(words);
+      wait_tx_idle();
+    endtask
+
     task send_config_broken(layout_t layout);
       bit [31:0] words[$];
       config_packet(words, layout, num_cores);
@@ -118,6 +129,37 @@
       model.layout_lost = 1'b0;
     endtask
 
+    // Every tile's chains against the model once the stream is quiet, including the shifts
+    // that no capture has checked yet. The tile's snapshot arrives as a resync record.
+    task check_chains_now(string what);
+      tile_record_t record;
+      wait_egress_idle();
+      wait_cycles(600);
+      for (int c = 0; c < num_cores; c++) begin
+        while (model.core[c].words.size() > 0) model.core[c].execute_word();
+        model.core[c].consume_records();
+        tile_resync_request[c] = 1'b1;
+      end
+      wait_cycles(4);
+      for (int c = 0; c < num_cores; c++) begin
+        if (model.core[c].in_error || model.core[c].blind) continue;
+        if (model.core[c].records.size() != 1 || model.core[c].records[0].kind != TileResync) begin
+          check_fail($sformatf("%s: core %0d: %0d tile records where the snapshot alone was due",
+                               what, c, model.core[c].records.size()));
+          continue;
+        end
+        record = model.core[c].records.pop_front();
+        if (record.shifts != model.core[c].shifts_done) begin
+          check_fail($sformatf("%s: tile %0d made %0d shifts, model %0d", what, c, record.shifts,
+                               model.core[c].shifts_done));
+        end else if (record.prior != model.core[c].chains) begin
+          check_fail($sformatf("%s: tile %0d chains: %s", what, c,
+                               state_diff(model.core[c].chains, record.prior)));
+        end
+      end
+      loss_checks++;
+    endtask
+
     // layout A in force, the cores part of the way into their tests
     task loss_start(int unsigned patterns = 4);
       ready_percent = 85;
@@ -139,6 +181,7 @@
 
     task loss_finish(bit [3:0] stop_epoch);
       send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      check_chains_now("before the cores leave");
       stop_all(stop_epoch);
       finish_model();
       check_registers();
@@ -273,8 +316,21 @@
       check_loss_registers("second search");
       set_width(32);
 
-      loss_resume(4'd2, 1, 12);
-      loss_finish(4'd3);
+      // the next layout turns the last core off, judged against the retired set
+      layout_now = loss_layout(4'd2, 1);
+      layout_now.field[num_cores-1].mode = ModeOff;
+      send_config(layout_now);
+      send_data(layout_now, streams, 12, 4);
+      wait_egress_idle();
+      wait_cycles(400);
+      expect_restored(num_cores - 1);
+      require(model.leaves > 0, "the last core did not leave");
+
+      // and brings it back with a new test
+      streams[num_cores-1] = new(ModeCompare, 1'b0);
+      streams[num_cores-1].add_patterns(3);
+      loss_resume(4'd3, 1, 12);
+      loss_finish(4'd4);
     endtask
 
     // a launched layout in force while the stream loses packets, and the LAUNCH refusals
@@ -283,6 +339,7 @@
       layout_t second;
       layout_t stream_layout;
       layout_t broken;
+      layout_t third;
       ready_percent = 85;
       valid_percent = 90;
       loss_checks = 0;
@@ -358,6 +415,37 @@
       require(!model.active.retired && !model.layout_lost, "a launched loss touched E3");
       check_loss_registers("launched loss under E3");
       send_data(layout_now, streams, 8, 4);
+
+      // a LAUNCH during a search is decided before the loss that the SYNC brings
+      send_config(loss_layout(4'd5, 1));
+      send_unsynced(layout_now);
+      third = loss_layout(4'hE, 0);
+      stage_layout(third);
+      launch_now(third, 1'b1, "launch during a search over a stream pending set");
+      require(model.launch_refused, "the launch during the search was not refused");
+      clear_launch_refused();
+      send_sync();
+      wait_tx_idle();
+      require(!model.pending.valid && model.active.retired, "the SYNC lost nothing");
+      check_loss_registers("search ended under E3");
+      clear_layout_lost();
+      launch_now(third, 1'b1, "launch after the search");
+      layout_now = third;
+      send_data(layout_now, streams, 8, 4);
+
+      // accepted during a search, the launched layout outlives the SYNC
+      send_unsynced(layout_now);
+      third = loss_layout(4'hF, 1);
+      stage_layout(third);
+      launch_now(third, 1'b1, "launch during a search");
+      require(model.active.epoch == 4'hF, "the launch during the search was not applied");
+      send_sync();
+      layout_now = third;
+      send_data(layout_now, streams, 8, 4);
+      wait_egress_idle();
+      require(!model.active.retired, "the SYNC retired the launched layout");
+      check_loss_registers("search ended under 0xF");
+      check_chains_now("before the cores leave");
 
       stop_all(4'd4);
       finish_model();

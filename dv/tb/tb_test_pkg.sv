@@ -774,6 +774,7 @@ package tb_test_pkg;
         layout_now = next;
       end
       set_width(32);
+      if (inject > 0) check_chains_now("before the cores leave");
       stop_all((epoch % 7) + 1);
       finish_model();
       check_registers();
