@@ -13,7 +13,8 @@ package node_tb_pkg;
   localparam int unsigned EventStale = 4;
   localparam int unsigned EventMismatch = 5;
   localparam int unsigned EventDisagree = 6;
-  localparam int unsigned EventBits = 7;
+  localparam int unsigned EventLayoutLost = 7;
+  localparam int unsigned EventBits = 8;
 
   function automatic int unsigned pattern_words(mode_e mode, bit mask_reload);
     return (mask_reload ? mask_words(mode) : 0) + InitWords + ShiftWords;
@@ -76,6 +77,7 @@ package node_tb_pkg;
   function automatic bit layout_eq(layout_t seen, layout_t want);
     if (!want.valid) return seen == '0;
     if (!seen.valid) return 1'b0;
+    if (seen.retired != want.retired) return 1'b0;
     if (seen.epoch != want.epoch || seen.frame_len_m1 != want.frame_len_m1) return 1'b0;
     if (seen.mode != want.mode) return 1'b0;
     if (want.mode == ModeOff) return 1'b1;
@@ -85,14 +87,14 @@ package node_tb_pkg;
 
   function automatic string layout_str(layout_t set);
     if (!set.valid) return $sformatf("invalid(%0h)", set);
-    return $sformatf("epoch %0d len %0d mode %0d reload %0d offset %0d width %0d", set.epoch,
-                     set.frame_len_m1 + 1, set.mode, set.mask_reload, set.offset, set.width);
+    return $sformatf("%sepoch %0d len %0d mode %0d reload %0d offset %0d width %0d", set.retired ? "retired " : "",
+                     set.epoch, set.frame_len_m1 + 1, set.mode, set.mask_reload, set.offset, set.width);
   endfunction
 
   function automatic string beat_str(beat_t beat);
-    return $sformatf("kind %0d sof %0d eof %0d eop %0d crc_ok %0d cfg_ok %0d width %0d launched %0d verdict %0d data %08h",
+    return $sformatf("kind %0d sof %0d eof %0d eop %0d crc_ok %0d cfg_ok %0d resync %0d width %0d launched %0d verdict %0d data %08h",
                      beat.tag.kind, beat.tag.sof, beat.tag.eof, beat.tag.eop, beat.tag.crc_ok,
-                     beat.tag.cfg_ok, beat.tag.width, beat.tag.launched, beat.tag.verdict, beat.data);
+                     beat.tag.cfg_ok, beat.tag.resync, beat.tag.width, beat.tag.launched, beat.tag.verdict, beat.data);
   endfunction
 
   function automatic string word_str(core_word_t word);
@@ -143,13 +145,36 @@ package node_tb_pkg;
       config_beats++;
     endfunction
 
-    // returns 1 for an accepted packet with the active epoch
-    function bit config_end(bit accepted);
-      if (!accepted) return 1'b0;
-      if (active.valid && staged.epoch == active.epoch) return 1'b1;
+    // Returns 1 for an accepted packet with the active epoch, retired or not. A packet that
+    // is not committed is a loss of the source named by its launched flag.
+    function bit config_end(bit accepted, bit launched, output bit changed);
+      changed = 1'b0;
+      if (!accepted) begin
+        changed = lost(launched);
+        return 1'b0;
+      end
+      if (active.valid && staged.epoch == active.epoch) begin
+        changed = lost(launched);
+        return 1'b1;
+      end
       pending = staged;
       pending.valid = 1'b1;
       return 1'b0;
+    endfunction
+
+    // drops the source's pending set and retires its active set, 1 when either changed
+    function bit lost(bit source);
+      bit changed;
+      changed = 1'b0;
+      if (pending.valid && pending.epoch[EpochW-1] == source) begin
+        pending = '0;
+        changed = 1'b1;
+      end
+      if (active.valid && !active.retired && active.epoch[EpochW-1] == source) begin
+        active.retired = 1'b1;
+        changed = 1'b1;
+      end
+      return changed;
     endfunction
 
     function verdict_e verdict(logic [WordW-1:0] data, output bit mismatch);
@@ -161,7 +186,7 @@ package node_tb_pkg;
         mismatch = 1'b1;
         return VerdictStale;
       end
-      if (active.valid && header.epoch == active.epoch) begin
+      if (active.valid && !active.retired && header.epoch == active.epoch) begin
         if (header.frame_len_m1 == active.frame_len_m1) return VerdictActive;
         mismatch = 1'b1;
         return VerdictStale;
@@ -448,9 +473,17 @@ package node_tb_pkg;
     endfunction
 
     // takes one beat as the node accepts it and queues what the node must do with it
+    function void lost_event(bit changed, bit launched);
+      if (!changed) return;
+      push_event(EventLayoutLost);
+      count(launched ? "launched layout lost" : "stream layout lost");
+      if (sets.active.retired) count("retired set");
+    endfunction
+
     function void accept(beat_t beat, bit refuse);
       expected_beat item;
       cfg_hdr_t header;
+      bit changed;
       header = beat.data;
       item = new;
       item.seq = seq;
@@ -468,11 +501,19 @@ package node_tb_pkg;
         BeatCrc: begin
           if (in_config) begin
             in_config = 1'b0;
-            if (sets.config_end(beat.tag.cfg_ok)) begin
+            if (sets.config_end(beat.tag.cfg_ok, beat.tag.launched, changed)) begin
               push_event(EventConfigEpoch);
               count("configuration with the active epoch");
             end
             if (!beat.tag.cfg_ok) count("rejected configuration");
+            lost_event(changed, beat.tag.launched);
+            queue_sets(1'b0);
+          end
+        end
+        BeatSync: begin
+          if (beat.tag.resync) begin
+            count("resync");
+            lost_event(sets.lost(1'b0), 1'b0);
             queue_sets(1'b0);
           end
         end
@@ -559,11 +600,14 @@ package node_tb_pkg;
       endcase
     endfunction
 
-    function void sync();
+    // a SYNC beat, with resync when it ends a search after lost packets
+    function void sync(bit resync = 1'b0);
       beat_t beat;
       beat = make(BeatSync, SyncWord);
       beat.tag.eop = 1'b1;
+      beat.tag.resync = resync && !launched;
       push(beat);
+      if (beat.tag.resync) void'(track.lost(1'b0));
     endfunction
 
     function logic [EpochW-1:0] stream_epoch();
@@ -597,6 +641,7 @@ package node_tb_pkg;
       logic [WordW-1:0] crc;
       beat_t beat;
       bit accepted;
+      bit lost;
       header = '0;
       header.ptype = PktConfig;
       header.epoch = epoch;
@@ -623,7 +668,7 @@ package node_tb_pkg;
       beat.tag.crc_ok = !bad_crc;
       beat.tag.cfg_ok = accepted;
       push(beat);
-      void'(track.config_end(accepted));
+      void'(track.config_end(accepted, launched, lost));
     endfunction
 
     // a fault of -1 tags the header as node 0 would, any other value is written as the verdict

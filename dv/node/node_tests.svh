@@ -370,7 +370,7 @@
     data(fourth, 6, 2);
     drain("stale packets around new layouts");
 
-    // CONFIG with the active epoch is refused and leaves the pending set alone
+    // CONFIG with the active epoch is not committed and drops the pending set
     third = gen.fresh_epoch();
     configure(third, 2, ModeStream, 1'b0, 0, 8);
     configure(fourth, 3, ModeCompare, 1'b0, 0, 24);
@@ -569,7 +569,7 @@
           data(epoch, frame_words, random_frames(frame_words));
         end
       end else if (pick < 96) begin
-        gen.sync();
+        gen.sync(rng_test.percent(50));
       end else begin
         frame_words = random_frame_words();
         gen.random_layout(frame_words);
@@ -587,6 +587,202 @@
     drain("random traffic");
   endtask
 
+  // no shift word and no end marker since the mark, at a drain point
+  int unsigned mark_words;
+  int unsigned mark_markers;
+
+  task automatic mark_quiet();
+    mark_words = words_compared;
+    mark_markers = markers_compared;
+  endtask
+
+  task automatic expect_quiet(string where);
+    drain(where);
+    if (words_compared != mark_words || markers_compared != mark_markers) begin
+      fail($sformatf("%s: %0d shift words and %0d end markers under a lost layout", where,
+                     words_compared - mark_words, markers_compared - mark_markers));
+    end
+    if (!model.sets.active.retired) fail($sformatf("%s: the model retired nothing", where));
+  endtask
+
+  // a good CONFIG, then its replacement lost to a bad CRC, then to a header error
+  task automatic test_lost_replacement();
+    logic [EpochW-1:0] first;
+    logic [EpochW-1:0] second;
+    logic [EpochW-1:0] third;
+    first = gen.fresh_epoch();
+    configure(first, 5, ModeStream, 1'b1, 8, 32);
+    data(first, 5, 3);
+    second = gen.fresh_epoch();
+    configure(second, 4, ModeStream, 1'b1, 0, 16);
+    drain("second layout pending");
+    mark_quiet();
+    gen.build_layout(4, ModeStream, 1'b1, 40, 24);
+    gen.config_packet(second, 4, 1'b1, 1'b1);
+    data(second, 4, 2);
+    data(first, 5, 2);
+    data(first, 6, 1);
+    expect_quiet("replacement with a bad CRC");
+
+    // the source starts over with a new epoch, the core keeps its test
+    third = gen.fresh_epoch();
+    configure(third, 4, ModeStream, 1'b1, 0, 16);
+    data(third, 4, 3);
+    second = gen.fresh_epoch();
+    configure(second, 3, ModeStream, 1'b1, 16, 8);
+    drain("fourth layout pending");
+    mark_quiet();
+    gen.sync(1'b1);
+    data(second, 3, 2);
+    data(third, 4, 2);
+    expect_quiet("replacement lost to a header error");
+    first = gen.fresh_epoch();
+    configure(first, 3, ModeStream, 1'b1, 16, 64);
+    data(first, 3, 4);
+    drain("new layout after the losses");
+  endtask
+
+  // an accepted CONFIG with the active epoch, then DATA of that epoch
+  task automatic test_active_config();
+    logic [EpochW-1:0] first;
+    logic [EpochW-1:0] second;
+    first = gen.fresh_epoch();
+    configure(first, 4, ModeCompare, 1'b0, 24, 48);
+    data(first, 4, 3);
+    drain("first layout");
+    mark_quiet();
+    configure(first, 4, ModeCompare, 1'b0, 0, 72);
+    data(first, 4, 2);
+    data(first, 5, 1);
+    configure(first, 5, ModeCompare, 1'b0, 0, 24);
+    data(first, 5, 1);
+    expect_quiet("CONFIG with the active epoch");
+    second = gen.fresh_epoch();
+    configure(second, 3, ModeCompare, 1'b0, 0, 24);
+    data(second, 3, 4);
+    drain("new layout");
+  endtask
+
+  // two CONFIG packets lost in a row bring the source back to the active epoch
+  task automatic test_lost_wraps();
+    logic [EpochW-1:0] first;
+    logic [EpochW-1:0] second;
+    first = gen.fresh_epoch();
+    configure(first, 4, ModeStream, 1'b0, 0, 64);
+    data(first, 4, 2);
+    drain("first layout");
+    mark_quiet();
+    second = gen.fresh_epoch();
+    gen.build_layout(3, ModeStream, 1'b0, 8, 16);
+    gen.config_packet(second, 3, 1'b1, 1'b1);
+    data(second, 3, 1);
+    gen.build_layout(3, ModeStream, 1'b0, 8, 16);
+    gen.break_layout(3);
+    gen.config_packet(first, 3, 1'b0);
+    data(first, 3, 2);
+    data(first, 4, 2);
+    expect_quiet("two lost CONFIG packets");
+
+    // the same with the last CONFIG good
+    mark_quiet();
+    gen.build_layout(3, ModeStream, 1'b0, 8, 16);
+    gen.config_packet(second, 3, 1'b1, 1'b1);
+    configure(first, 3, ModeStream, 1'b0, 8, 16);
+    data(first, 3, 2);
+    expect_quiet("good CONFIG with the retired epoch");
+    configure(second, 3, ModeStream, 1'b0, 8, 16);
+    data(second, 3, 3);
+    drain("new layout");
+  endtask
+
+  // a search ends, then DATA of the old active epoch, twice with nothing left to retire
+  task automatic test_header_sync();
+    logic [EpochW-1:0] first;
+    logic [EpochW-1:0] second;
+    first = gen.fresh_epoch();
+    configure(first, 6, ModeCompare, 1'b1, 40, 96);
+    data(first, 6, 3);
+    drain("first layout");
+    mark_quiet();
+    gen.sync(1'b1);
+    data(first, 6, 2);
+    gen.sync(1'b0);
+    gen.sync(1'b1);
+    data(first, 6, 1);
+    expect_quiet("search ended");
+    second = gen.fresh_epoch();
+    configure(second, 6, ModeCompare, 1'b1, 40, 96);
+    data(second, 6, 3);
+    gen.sync(1'b0);
+    data(second, 6, 2);
+    drain("new layout, SYNC without a search");
+
+    // leaving from a retired set sends the end marker, joining from one waits for the permit
+    gen.sync(1'b1);
+    first = gen.fresh_epoch();
+    configure_off(first, 4);
+    data(first, 4, 1);
+    drain("leave from a retired set");
+    wait_permit_low();
+    gen.sync(1'b1);
+    second = gen.fresh_epoch();
+    configure(second, 4, ModeStream, 1'b0, 24, 40);
+    data(second, 4, 3);
+    drain("join from a retired set");
+  endtask
+
+  // stream losses leave launched sets alone, and a launched loss leaves stream sets alone
+  task automatic test_launch_loss();
+    logic [EpochW-1:0] launched;
+    logic [EpochW-1:0] stream;
+    launched = EpochW'(StreamEpochs) + gen.stream_epoch();
+    gen.launched = 1'b1;
+    configure(launched, 4, ModeStream, 1'b0, 0, 32);
+    data(launched, 4, 0);
+    gen.launched = 1'b0;
+    data(launched, 4, 2);
+    gen.sync(1'b1);
+    data(launched, 4, 2);
+    stream = gen.fresh_epoch();
+    configure(stream, 4, ModeStream, 1'b0, 8, 8);
+    gen.build_layout(4, ModeStream, 1'b0, 8, 16);
+    gen.config_packet(stream, 4, 1'b1, 1'b1);
+    data(stream, 4, 1);
+    data(launched, 4, 2);
+    drain("stream losses under a launched layout");
+    if (model.sets.active.retired) fail("a stream loss retired the launched layout");
+
+    // launched pending set over a stream search
+    launched = launched ^ 4'h1;
+    gen.launched = 1'b1;
+    configure(launched, 3, ModeStream, 1'b0, 0, 16);
+    gen.launched = 1'b0;
+    gen.sync(1'b1);
+    data(launched, 3, 2);
+    drain("launched pending set over a search");
+
+    // a launched CONFIG rejected: the launched set retires, a stream set stays
+    mark_quiet();
+    gen.launched = 1'b1;
+    gen.build_layout(3, ModeStream, 1'b0, 0, 16);
+    gen.break_layout(3);
+    gen.config_packet(launched ^ 4'h2, 3, 1'b0);
+    gen.launched = 1'b0;
+    data(launched, 3, 2);
+    expect_quiet("launched CONFIG rejected");
+    stream = gen.fresh_epoch();
+    configure(stream, 3, ModeStream, 1'b0, 0, 16);
+    data(stream, 3, 2);
+    gen.launched = 1'b1;
+    gen.build_layout(3, ModeStream, 1'b0, 0, 16);
+    gen.break_layout(3);
+    gen.config_packet(launched ^ 4'h2, 3, 1'b0);
+    gen.launched = 1'b0;
+    data(stream, 3, 2);
+    drain("launched loss under a stream layout");
+    if (model.sets.active.retired) fail("a launched loss retired the stream layout");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "basic": test_basic();
@@ -601,6 +797,11 @@
       "disagree": test_disagree();
       "reset": test_reset();
       "random": test_random();
+      "lost_replacement": test_lost_replacement();
+      "active_config": test_active_config();
+      "lost_wraps": test_lost_wraps();
+      "header_sync": test_header_sync();
+      "launch_loss": test_launch_loss();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -657,6 +858,27 @@
       "random": begin
         require("processed packet");
         require("stale packet");
+        require("stream layout lost");
+        require("retired set");
+      end
+      "header_sync": begin
+        require("stream layout lost");
+        require("retired set");
+        require("stale packet");
+        require("end marker");
+        require("join granted");
+      end
+      "lost_replacement", "active_config", "lost_wraps": begin
+        require("stream layout lost");
+        require("retired set");
+        require("stale packet");
+        require("processed packet");
+      end
+      "launch_loss": begin
+        require("stream layout lost");
+        require("launched layout lost");
+        require("retired set");
+        require("processed packet");
       end
       default: ;
     endcase
