@@ -48,7 +48,9 @@ the ingress rules before it is sent. Rejected CONFIG packets either break one
 rule (illegal mode, width not a whole number of shift words, field too wide,
 field past the frame end, repeated record) or carry a bad CRC, and always
 arrive with ``cfg_ok`` low. Launched packets have epoch bit 3 set and the
-``launched`` tag.
+``launched`` tag. A SYNC beat carries ``resync`` when a test stands for a
+search after a header error, because the packets the ingress discarded never
+reach a node.
 
 The generator tracks the epoch sets as node 0 does, so that the verdict it
 writes into the tags of nodes above 0 is the correct one unless a test injects
@@ -100,7 +102,10 @@ The model takes each beat in the cycle the node accepts it and queues what the
 node must produce for it.
 
 * Epoch sets, verdicts and events follow the Events at a node table, with the
-  frame length checked against the set that the epoch selects.
+  frame length checked against the set that the epoch selects. A rejected
+  CONFIG packet, an accepted one with the active epoch and a SYNC beat with
+  ``resync`` are losses of their source as the Losses section gives them, and
+  a loss that drops or retires a set expects one ``layout_lost`` pulse.
 * A DATA header with verdict apply that makes the core newly active asks the
   permit stand-in for its decision. A refusal forces the mode of the active set
   to off for the epoch.
@@ -227,6 +232,32 @@ failed.
      - at nodes above 0 a wrong verdict in 40 % of the DATA headers, at node
        0 random input verdicts that it must overwrite
      - disagreement (nodes above 0)
+   * - ``lost_replacement``
+     - a pending set, then a replacing CONFIG with a bad CRC and DATA of the
+       pending epoch, of the retired epoch and of the retired epoch at another
+       frame length, then a new layout, a pending set and a SYNC with
+       ``resync``. No shift word or end marker may leave between the loss and
+       the next applied layout.
+     - stream layout lost, retired set, stale packet, processed packet
+   * - ``active_config``
+     - CONFIG with the active epoch and another layout, DATA of that epoch,
+       and a second CONFIG with the retired epoch, with the same check
+     - as ``lost_replacement``
+   * - ``lost_wraps``
+     - a bad CRC CONFIG with a new epoch and a rejected one with the active
+       epoch, DATA of both, then the last CONFIG good, with the same check
+     - as ``lost_replacement``
+   * - ``header_sync``
+     - SYNC with ``resync`` under an active layout, DATA of that epoch, a
+       second search with nothing left to retire, and SYNC without ``resync``
+       under the next layout
+     - as ``lost_replacement``
+   * - ``launch_loss``
+     - stream losses under a launched active set and a launched pending set,
+       a rejected launched CONFIG that retires the launched set, and one that
+       leaves a stream set in force
+     - stream layout lost, launched layout lost, retired set, processed
+       packet
    * - ``reset``
      - resets of 1 to 6 cycles in mid-traffic, during a permit hold, with
        responses open and with a pending set, each followed by new traffic
@@ -234,9 +265,10 @@ failed.
        outstanding, access right after reset
    * - ``random``
      - random layouts, epochs, stale, mismatched, rejected, launched and
-       zero-frame packets, frame CRC errors, random port behaviour, drained
-       every 25 packets (``+packets``, default 200)
-     - processed packet, stale packet
+       zero-frame packets, frame CRC errors, SYNC beats with and without
+       ``resync``, random port behaviour, drained every 25 packets
+       (``+packets``, default 200)
+     - processed packet, stale packet, stream layout lost, retired set
 
 Every bench prints its comparison counts and the cover points it reached, with
 how often. The cover points also include end markers before any shift word,

@@ -129,7 +129,7 @@ their width. It follows the Stream and packets specification for
 synchronization (the last 32 bits received are compared with the SYNC code
 after every transfer), header checks, framing, CRC checks and the CONFIG
 content rules, and the Epoch protocol specification for the active and pending
-sets and the verdicts. For every DATA word it does not drop it records which
+sets, the verdicts and the losses of each source. For every DATA word it does not drop it records which
 field bits belong to which core and appends them to the core's in stream, which
 it cuts into mask, init and shift words by the pattern position of the core.
 
@@ -306,8 +306,13 @@ egress never stalled.
      - review S4
    * - ``random_layouts``
      - six random layouts with random modes, mask reload, offsets, widths,
-       frame lengths, packet sizes and backpressure
-     - throughput of legal layouts, layout changes
+       frame lengths, packet sizes and backpressure. With ``+inject=N`` each
+       CONFIG packet and each DATA packet gets an error with N percent: a bad
+       CRC word or a broken header and a SYNC for CONFIG, a bad frame CRC or a
+       broken header and a SYNC for DATA. The model judges every packet, and
+       the test then checks every tile's chains, ``ERR`` bit 11 and
+       ``EPOCH`` at the end. ``+epochs=N`` sets the number of layouts.
+     - throughput of legal layouts, layout changes, losses at random
    * - ``pattern_sets``
      - plays the pattern files given as ``+patterns0=FILE``, ``+patterns1=FILE``
        and checks every cared out bit against the file as well as the model.
@@ -407,6 +412,42 @@ egress never stalled.
        CONFIG, which goes first and whose pending set the stream CONFIG
        replaces. DATA of the launched epoch is then stale.
      - review S6, ingress insertion point
+   * - ``epoch_lost_replacement``
+     - layout A in force partway into every core's test, CONFIG E2 pending,
+       then a CONFIG E2 with another layout of the same frame length and a bad
+       CRC word, DATA E2, DATA of the retired E1 and DATA of E1 with another
+       frame length. Then a new layout E3 and the same loss with the
+       replacing CONFIG's header corrupted and a SYNC. After each loss no
+       tile may shift, capture or reset, every active tile stays isolated,
+       and ``ERR`` bit 11, ``EPOCH.ACTIVE_RETIRED``, ``STALE_CNT`` and the
+       interrupt of bit 11 follow the model. A new epoch then continues every
+       test, checked to the last chain bit.
+     - epoch losses, retired sets, no layout mismatch on a retired epoch
+   * - ``epoch_active_config``
+     - a CONFIG with the active epoch and another layout, DATA of that epoch
+       at both frame lengths, then a second CONFIG with the retired epoch,
+       which commits nothing and raises no layout lost event. Same checks as
+       above.
+     - CONFIG with the active epoch
+   * - ``epoch_lost_wraps_active``
+     - active E1, CONFIG E2 with a bad CRC, DATA E2, CONFIG E1 with a bad CRC,
+       DATA E1 at both frame lengths, then the same with the last CONFIG E1
+       good. Same checks as above.
+     - two losses that wrap back to the active epoch
+   * - ``epoch_header_sync``
+     - a DATA header with a bad check code, the SYNC that ends the search,
+       DATA of the old active epoch, then at width 8 two stray bytes before a
+       second broken header, which finds nothing left to retire
+     - search after a header error
+   * - ``epoch_launch_loss``
+     - a launched layout active while the stream loses a DATA header and a
+       CONFIG: stream DATA of the launched epoch is still processed. A LAUNCH
+       over a stream pending set is refused and accepted once a lost CONFIG
+       has dropped that set. A launched pending set survives a stream search
+       and still refuses a LAUNCH. A launched CONFIG with an illegal width
+       retires the launched layout, and under a stream layout it leaves that
+       layout in force.
+     - losses of each source, launch refusals by the tracker
    * - ``disagree_fault``
      - the verdict tag on the beat from node 0 to node 1 is forced to apply on
        an active DATA header, and ``ERR.DISAGREE`` is checked. The force is the
