@@ -9,7 +9,8 @@ message that a state does not expect is an error in both models.
 
 ``make model`` runs them outside CI with ``dv/murphi/run.sh``, which translates
 each model with Rumur, compiles the verifier with ``cc -O2 -mcx16`` and runs it
-in ``build/model``. The script then runs one variant per check, each of which
+in ``build/model``. ``CPN_MODEL_JOBS`` (2 by default) sets how many models are
+compiled at once and how many threads a verifier uses. The script then runs one variant per check, each of which
 restores a rule that the models showed to be unsafe or removes one guard, and
 requires every variant to fail with its own message. A missing tool, a model
 that does not translate or compile, an edit that no longer applies and a
@@ -44,11 +45,13 @@ launch, the ingress, two nodes and the egress.
        boundary, and its copy of the nodes' epoch rules
    * - register launch
      - LAUNCH with the staged epoch and layout, with or without the empty DATA
-       packet, and staging writes while a launch is outstanding
+       packet, with content that passes or fails the content check, and
+       staging writes while a launch is outstanding
    * - nodes
-     - staged, pending and active sets, verdicts, the permit hold at a DATA
-       header that makes the core newly active, with grant or refusal, and the
-       verdict written by node 0 and compared by node 1
+     - staged, pending and active sets, the retired flag of the active set,
+       losses by source, verdicts, the permit hold at a DATA header that makes
+       the core newly active, with grant or refusal, and the verdict written by
+       node 0 and compared by node 1
    * - links
      - one beat between the ingress and node 0 and one between the nodes
    * - egress
@@ -70,7 +73,8 @@ launch, the ingress, two nodes and the egress.
      - error at node 0
    * - a launched layout never replaces a pending layout of the stream
      - error at every node
-   * - a launched CONFIG that the ingress inserted is committed at every node
+   * - a launched CONFIG that the ingress inserted and accepted is committed
+       at every node
      - error at every node
    * - a launched CONFIG carries the staging values found by LAUNCH
      - error at the ingress
@@ -98,9 +102,28 @@ point and the properties are required only after that.
 Decisions of the epoch model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules are not in the Epoch protocol section or are stated differently
-there. The model checks the design with them, and each one marked with a
-variant fails without it.
+The loss rules are part of the design (see Epoch protocol, Losses, and Bus
+port, Tracker), and the model follows them as built in the nodes and the
+ingress tracker. Each fails the model when it is left out.
+
+.. list-table:: Design rules checked by variants
+   :header-rows: 1
+
+   * - Rule
+     - Variant that fails without it
+   * - A CONFIG packet that is not committed (CRC or content failure at the
+       ingress, or an accepted packet with the active epoch), and the SYNC word
+       that ends a search, drop the pending set of the same source, at the
+       nodes and in the ingress tracker.
+     - ``pending_kept_on_loss``
+   * - The same events retire the active set of the same source. A retired set
+       keeps its cores active and their tiles isolated, but no DATA header
+       matches it. The next applied set replaces it.
+     - ``active_kept_on_loss``
+
+The rules below are not in the Epoch protocol section or are stated
+differently there. The model checks the design with them, and each one marked
+with a variant fails without it.
 
 .. list-table:: Rules assumed by the epoch model
    :header-rows: 1
@@ -116,16 +139,8 @@ variant fails without it.
      - ``launch_on_active_epoch``
    * - The ingress keeps the nodes' rules for the active epoch and the pending
        epoch and frame length exactly, over every packet it has forwarded,
-       including the frame-length check and the loss rule below.
+       including the frame-length check and the loss rule above.
      - ``ingress_first_form``
-   * - A CONFIG packet that is not committed (CRC or content failure at the
-       ingress, or an accepted packet with the active epoch), and the SYNC word
-       that ends a search, drop the pending set of the same source.
-     - ``pending_kept_on_loss``
-   * - The same events retire the active set of the same source. A retired set
-       keeps its cores active and their tiles isolated, but no DATA header
-       matches it. The next applied set replaces it.
-     - ``active_kept_on_loss``
    * - Staging writes are refused while a launch is outstanding.
      - ``staging_open_in_launch``
    * - The launched CONFIG and its empty DATA packet are inserted back to back,
@@ -140,10 +155,11 @@ variant fails without it.
        seen in the ``EPOCH`` register.
      - none
 
-The source of a set is the top bit of its epoch. A SYNC word and a CONFIG
-packet from the bus belong to the stream, and a launched CONFIG to the
-registers. The loss rules act only on sets of that source, so a header error
-in the stream leaves a launched layout in force.
+As in the design, the source of a set is the top bit of its epoch. A SYNC word
+and a CONFIG packet from the bus belong to the stream, and a launched CONFIG
+to the registers. The loss rules act only on sets of that source, so a header
+error in the stream leaves a launched layout in force, and a launched CONFIG
+that fails the content check leaves the stream's layouts in force.
 
 The model also fixes these points of abstraction. The skid buffers between
 stages are one-beat links, which is the smallest size at which node 0 runs
@@ -162,11 +178,14 @@ What the epoch model leaves out
   layout is its frame length and which cores are on.
 * More than two nodes, and more than two layouts.
 * A second launched epoch. A second launch is refused until a stream layout has
-  been applied, so launched layouts replacing each other are not explored. The
+  been applied, so launched layouts replacing each other are not explored, and
+  a launch that fails the content check never finds a launched set to drop or
+  retire. The
   first version with two launched epochs reached 9.1 million states in about
   four minutes and was cut down.
 * Pattern counts, end markers and the core slice behind the node.
-* Illegal staging content, register reads and the APB crossing.
+* Which staging content is illegal (a launch is only good or bad), register
+  reads and the APB crossing.
 
 Tile-control model
 ------------------
@@ -282,8 +301,8 @@ What the tile-control model leaves out
 Results
 -------
 
-Measured with ``make model`` on an 8-core machine shared with other jobs. The
-wall times vary with the load.
+Measured with ``make model`` (``CPN_MODEL_JOBS`` at 2) on an 8-core machine
+shared with other jobs. The wall times vary with the load.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -294,9 +313,9 @@ wall times vary with the load.
      - Wall time
      - Result
    * - epoch
-     - 1,796,292
-     - 12,862,694
-     - 25 to 35 s
+     - 3,553,612
+     - 25,379,822
+     - 106 s
      - no error, all cover points hit
    * - tile control
      - 6,412
@@ -306,7 +325,7 @@ wall times vary with the load.
    * - 26 variants
      -
      -
-     - about 3 min for the whole target, most of it compiling
+     - about 12 min for the whole target, most of it compiling
      - each fails with its own message
 
 Counterexamples and tests

@@ -99,6 +99,7 @@ var
   launch : record
     stage_epoch : launch_epoch_t;
     stage_layout : layout_t;
+    content_ok : boolean;
     outstanding : boolean;
     with_data : boolean;
     staging_changed : boolean;
@@ -163,6 +164,7 @@ begin
   launch.outstanding := false;
   undefine launch.stage_epoch;
   undefine launch.stage_layout;
+  undefine launch.content_ok;
   undefine launch.with_data;
   undefine launch.staging_changed;
 end;
@@ -389,8 +391,9 @@ end;
 -- register launch
 
 -- staging writes between launches are folded into the LAUNCH write, because
--- only the values that LAUNCH finds matter
-ruleset e : launch_epoch_t; l : layout_t; with_data : boolean do
+-- only the values that LAUNCH finds matter, and content that breaks a layout
+-- rule is one choice
+ruleset e : launch_epoch_t; l : layout_t; good : boolean; with_data : boolean do
   rule "software writes staging and LAUNCH"
     !launch.outstanding
   ==>
@@ -399,6 +402,7 @@ ruleset e : launch_epoch_t; l : layout_t; with_data : boolean do
       launch.outstanding := true;
       launch.stage_epoch := e;
       launch.stage_layout := l;
+      launch.content_ok := good;
       launch.with_data := with_data;
       launch.staging_changed := false;
     endif;
@@ -453,8 +457,8 @@ begin
 
   case InsertConfigCrc:
     NewBeat(b, KindConfigCrc, true);
-    b.ok := true;
-    TrackConfig(launch.stage_epoch, LayoutLength(launch.stage_layout), true, true);
+    b.ok := launch.content_ok;
+    TrackConfig(launch.stage_epoch, LayoutLength(launch.stage_layout), b.ok, true);
     if launch.with_data then
       ingress.insert := InsertDataHeader;
     else
@@ -540,7 +544,7 @@ begin
     node[n].pending.epoch := node[n].config_epoch;
     node[n].pending.layout := node[n].staged;
   else
-    if node[n].config_launched then
+    if node[n].config_launched & b.ok then
       error "launched CONFIG not committed after the ingress accepted the launch";
     endif;
     LayoutLost(n, node[n].config_launched);

@@ -2,12 +2,13 @@
 # Checks the protocol models, then checks that each check of the models still
 # fires on the variant listed for it in variants.tsv.
 # usage: dv/murphi/run.sh [build directory]
+# CPN_MODEL_JOBS sets the compiles run at once and the verifier threads (2).
 
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 out=${1:-build/model}
-jobs=$(getconf _NPROCESSORS_ONLN 2>/dev/null || echo 4)
+jobs=${CPN_MODEL_JOBS:-2}
 tab=$(printf '\t')
 failed=0
 
@@ -32,7 +33,7 @@ build() {
 
 threads_for() {
   case $1 in
-    '' | liveness*) echo 0 ;;
+    '' | liveness*) echo "$jobs" ;;
     *) echo 1 ;;
   esac
 }
@@ -50,9 +51,9 @@ explored() {
 # build everything, a few at a time
 count=0
 for model in epoch tile_ctl; do
-  build "$model" "$here/$model.m" 0 &
-  count=$((count + 1))
+  build "$model" "$here/$model.m" "$jobs" &
 done
+wait
 while IFS="$tab" read -r model name expected script; do
   case $model in
     '' | '#'*) continue ;;
