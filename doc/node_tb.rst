@@ -249,13 +249,15 @@ failed.
      - as ``lost_replacement``
    * - ``header_sync``
      - SYNC with ``resync`` under an active layout, DATA of that epoch, a
-       second search with nothing left to retire, and SYNC without ``resync``
-       under the next layout
-     - as ``lost_replacement``
+       second search with nothing left to retire, SYNC without ``resync``
+       under the next layout, then a leave from a retired set and a join from
+       a retired set
+     - stream layout lost, retired set, stale packet, end marker, join granted
    * - ``launch_loss``
      - stream losses under a launched active set and a launched pending set,
-       a rejected launched CONFIG that retires the launched set, and one that
-       leaves a stream set in force
+       a rejected launched CONFIG that retires the launched set, one that
+       leaves a stream set in force, and a rejected bus CONFIG with a launched
+       epoch, which retires the stream set and keeps the launched pending set
      - stream layout lost, launched layout lost, retired set, processed
        packet
    * - ``reset``

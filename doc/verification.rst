@@ -421,7 +421,8 @@ egress never stalled.
        tile may shift, capture or reset, every active tile stays isolated,
        and ``ERR`` bit 11, ``EPOCH.ACTIVE_RETIRED``, ``STALE_CNT`` and the
        interrupt of bit 11 follow the model. A new epoch then continues every
-       test, checked to the last chain bit.
+       test, and every tile's chains are compared with the model before the
+       cores leave, including the shifts that no capture has checked.
      - epoch losses, retired sets, no layout mismatch on a retired epoch
    * - ``epoch_active_config``
      - a CONFIG with the active epoch and another layout, DATA of that epoch
@@ -437,7 +438,9 @@ egress never stalled.
    * - ``epoch_header_sync``
      - a DATA header with a bad check code, the SYNC that ends the search,
        DATA of the old active epoch, then at width 8 two stray bytes before a
-       second broken header, which finds nothing left to retire
+       second broken header, which finds nothing left to retire. The next
+       layout turns the last core off, judged against the retired set, and
+       the one after brings it back with a new test.
      - search after a header error
    * - ``epoch_launch_loss``
      - a launched layout active while the stream loses a DATA header and a
@@ -445,9 +448,22 @@ egress never stalled.
        over a stream pending set is refused and accepted once a lost CONFIG
        has dropped that set. A launched pending set survives a stream search
        and still refuses a LAUNCH. A launched CONFIG with an illegal width
-       retires the launched layout, and under a stream layout it leaves that
-       layout in force.
+       retires the launched layout, after which a LAUNCH with the retired
+       epoch is refused, and under a stream layout it leaves that layout in
+       force. A LAUNCH during a search over a stream pending set is refused,
+       because the loss comes with the SYNC, and one without a pending set is
+       applied and outlives the SYNC. Every tile's chains are compared with
+       the model before the cores leave.
      - losses of each source, launch refusals by the tracker
+   * - ``epoch_launch_race_loss``
+     - a stream CONFIG pending, then ``LAUNCH`` written inside a second stream
+       CONFIG with a bad CRC word, stopped after each of its words but the
+       last. The tracker has dropped the pending set by the time the launch
+       is decided, so the launch goes in and its layout applies. Then a bus
+       CONFIG with a launched epoch, which is rejected as a loss of the stream
+       and leaves a launched pending set in force.
+     - ingress tracker and loss in the same packet, source of a rejected
+       CONFIG
    * - ``disagree_fault``
      - the verdict tag on the beat from node 0 to node 1 is forced to apply on
        an active DATA header, and ``ERR.DISAGREE`` is checked. The force is the

@@ -781,6 +781,21 @@
     data(stream, 3, 2);
     drain("launched loss under a stream layout");
     if (model.sets.active.retired) fail("a launched loss retired the stream layout");
+
+    // a bus CONFIG with a launched epoch is rejected as a loss of the stream
+    launched = EpochW'(StreamEpochs) + gen.stream_epoch();
+    gen.launched = 1'b1;
+    configure(launched, 3, ModeStream, 1'b0, 0, 16);
+    gen.launched = 1'b0;
+    gen.build_layout(3, ModeStream, 1'b0, 8, 8);
+    gen.config_packet(launched, 3, 1'b0);
+    data(stream, 3, 1);
+    drain("bus CONFIG with a launched epoch");
+    if (!model.sets.pending.valid || !model.sets.active.retired) begin
+      fail("a bus CONFIG with a launched epoch lost the wrong set");
+    end
+    data(launched, 3, 2);
+    drain("launched layout after the stream loss");
   endtask
 
   task automatic run_test();

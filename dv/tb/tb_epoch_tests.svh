@@ -405,12 +405,17 @@
       require(model.active.retired && model.active.epoch == 4'hC, "0xC was not retired");
       check_loss_registers("launched CONFIG rejected");
       clear_layout_lost();
+      stage_layout(second);
+      launch_now(second, 1'b1, "launch with the retired epoch");
+      require(model.launch_refused, "the launch with the retired epoch was not refused");
+      clear_launch_refused();
 
       // a stream layout replaces the retired one; a launched loss then leaves it alone
       layout_now = loss_layout(4'd3, 0);
       send_config(layout_now);
       send_data(layout_now, streams, 10, 4);
       wait_egress_idle();
+      stage_layout(broken);
       launch_now(broken, 1'b0, "launch with a bad width under a stream layout");
       require(!model.active.retired && !model.layout_lost, "a launched loss touched E3");
       check_loss_registers("launched loss under E3");
@@ -485,4 +490,91 @@
         else send_words(words);
         sent += count;
       end while (sent < frames);
+    endtask
+
+    // LAUNCH written inside a stream CONFIG that is then lost, at each of its words. The
+    // launch is decided after the CRC beat, so the tracker has dropped the stream pending set.
+    task test_epoch_launch_race_loss();
+      layout_t launched;
+      layout_t tester;
+      bit [31:0] words[$];
+      bit [31:0] launched_packet[$];
+      bit [31:0] expected;
+      bit [31:0] head[$];
+      bit [31:0] tail[$];
+      bit [3:0] epoch;
+      ready_percent = 85;
+      valid_percent = 90;
+      loss_checks = 0;
+      launch_checks = 0;
+      start_link();
+      wait_cycles(100);
+      layout_now = loss_layout(4'd1, 1);
+      new_streams(layout_now, 4);
+      send_config(layout_now);
+      send_data(layout_now, streams, 10, 4);
+      epoch = 4'd1;
+      words.delete();
+      config_packet(words, layout_now, num_cores, 1'b1);
+      for (int offset = 1; offset < words.size(); offset++) begin
+        epoch = (epoch % 7) + 1;
+        send_config(loss_layout(epoch, 1));
+        epoch = (epoch % 7) + 1;
+        words.delete();
+        config_packet(words, loss_layout(epoch, offset % 2 + 1), num_cores, 1'b1);
+        head.delete();
+        tail.delete();
+        foreach (words[i]) begin
+          if (i < offset) head.push_back(words[i]);
+          else tail.push_back(words[i]);
+        end
+        launched = loss_layout((offset % 2) ? 4'h9 : 4'hA, 1);
+        stage_layout(launched);
+        send_words(head);
+        wait_tx_idle();
+        wait_cycles(20);
+        launch_write(RegLaunch, LaunchStart | LaunchAppend, 1'b0);
+        launch_expect(RegLaunchStatus, StatusOutstanding, 32'h1,
+                      $sformatf("offset %0d: outstanding inside the lost CONFIG", offset));
+        send_words(tail);
+        wait_tx_idle();
+        launched_packet.delete();
+        launch_words(launched_packet, launched, 1'b1);
+        expected = model.launch(launched_packet);
+        wait_launch_done($sformatf("offset %0d", offset));
+        launch_expect(RegLaunchStatus, expected, 32'hF, $sformatf("offset %0d: LAUNCH_STATUS", offset));
+        require(expected == StatusAccepted, "a launch behind a lost CONFIG was expected to go in");
+        layout_now = launched;
+        send_data(layout_now, streams, 4, 4);
+        wait_egress_idle();
+        expect_launch_registers($sformatf("offset %0d: launched layout applied", offset));
+        check_loss_registers($sformatf("offset %0d", offset));
+        clear_layout_lost();
+      end
+
+      // A bus CONFIG with a launched epoch is rejected and is a loss of the stream: the
+      // launched pending set stays, the stream's active set retires.
+      tester = loss_layout(4'd3, 1);
+      send_config(tester);
+      send_data(tester, streams, 6, 3);
+      launched = loss_layout(4'hC, 1);
+      stage_layout(launched);
+      launch_now(launched, 1'b0, "launch 0xC pending");
+      quiet_begin();
+      send_config(loss_layout(4'hC, 2));
+      send_stale_data(4'd3, tester.frame_words, 2);
+      quiet_end("bus CONFIG with a launched epoch", 1);
+      require(model.pending.valid && model.pending.epoch == 4'hC && model.active.retired,
+              "the bus CONFIG with a launched epoch lost the wrong set");
+      check_loss_registers("bus CONFIG with a launched epoch");
+      layout_now = launched;
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      check_chains_now("before the cores leave");
+      stop_all(4'd4);
+      finish_model();
+      check_registers();
+      check_loss_registers("end");
+      expect_launch_registers("end");
+      for (int c = 0; c < num_cores; c++) expect_restored(c);
+      $display("%s: %0d loss checks, %0d launch checks", test_name, loss_checks, launch_checks);
     endtask

@@ -974,6 +974,7 @@ package tb_test_pkg;
         "epoch_lost_wraps_active": test_epoch_lost_wraps_active();
         "epoch_header_sync": test_epoch_header_sync();
         "epoch_launch_loss": test_epoch_launch_loss();
+        "epoch_launch_race_loss": test_epoch_launch_race_loss();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
