@@ -354,7 +354,11 @@ source of the layout.
      - ``APPEND_DATA``
      - with ``LAUNCH``, an empty DATA packet (frame count 0, the same epoch and
        frame length) follows the CONFIG packet, so the layout becomes active
-       at once
+       without stream DATA. It becomes active when that packet's header passes
+       node 0, which holds it until every core that the layout newly activates
+       has its permit granted or refused (see Epoch protocol, Joining and
+       leaving). ``OUTSTANDING`` can therefore fall while ``EPOCH`` still shows
+       the layout pending.
 
 .. list-table:: ``LAUNCH_STATUS``
    :header-rows: 1
