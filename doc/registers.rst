@@ -354,9 +354,9 @@ source of the layout.
      - ``APPEND_DATA``
      - with ``LAUNCH``, an empty DATA packet (frame count 0, the same epoch and
        frame length) follows the CONFIG packet, so the layout becomes active
-       without stream DATA. It becomes active when that packet's header passes
-       node 0, which holds it until every core that the layout newly activates
-       has its permit granted or refused (see Epoch protocol, Joining and
+       without stream DATA. ``EPOCH`` shows it active once that packet's header
+       has passed node 0, which holds the header while core 0 joins and its
+       permit is neither granted nor refused (see Epoch protocol, Joining and
        leaving). ``OUTSTANDING`` can therefore fall while ``EPOCH`` still shows
        the layout pending.
 
