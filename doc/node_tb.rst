@@ -267,8 +267,9 @@ failed.
        outstanding, access right after reset
    * - ``random``
      - random layouts, epochs, stale, mismatched, rejected, launched and
-       zero-frame packets, frame CRC errors, SYNC beats with and without
-       ``resync``, random port behaviour, drained every 25 packets
+       zero-frame packets, launched packets that fail the content check,
+       frame CRC errors, SYNC beats with and without ``resync``, random port
+       behaviour, drained every 25 packets
        (``+packets``, default 200)
      - processed packet, stale packet, stream layout lost, retired set
 

@@ -418,7 +418,8 @@ egress never stalled.
        CRC word, DATA E2, DATA of the retired E1 and DATA of E1 with another
        frame length. Then a new layout E3 and the same loss with the
        replacing CONFIG's header corrupted and a SYNC. After each loss no
-       tile may shift, capture or reset, every active tile stays isolated,
+       tile may shift or capture, no tile of an active core may reset, every
+       active tile stays isolated,
        and ``ERR`` bit 11, ``EPOCH.ACTIVE_RETIRED``, ``STALE_CNT`` and the
        interrupt of bit 11 follow the model. A new epoch then continues every
        test, and every tile's chains are compared with the model before the
@@ -464,6 +465,12 @@ egress never stalled.
        and leaves a launched pending set in force.
      - ingress tracker and loss in the same packet, source of a rejected
        CONFIG
+   * - ``epoch_dropped_join``
+     - the last core off, then a CONFIG that names it: its tile must be
+       isolated and ``CORE_STATUS`` bit 8 set. A lost CONFIG drops that
+       pending set, the tile is restored, bit 8 falls, and a later layout joins
+       the core with a new test.
+     - a dropped pending set that had prepared a tile
    * - ``disagree_fault``
      - the verdict tag on the beat from node 0 to node 1 is forced to apply on
        an active DATA header, and ``ERR.DISAGREE`` is checked. The force is the

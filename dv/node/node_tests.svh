@@ -577,7 +577,13 @@
         do begin
           epoch = EpochW'(StreamEpochs) + gen.stream_epoch();
         end while (gen.track.active.valid && epoch == gen.track.active.epoch);
-        gen.config_packet(epoch, frame_words);
+        // some launched packets fail the content check, a loss of the register source
+        if (rng_test.percent(25)) begin
+          gen.break_layout(frame_words);
+          gen.config_packet(epoch, frame_words, 1'b0);
+        end else begin
+          gen.config_packet(epoch, frame_words);
+        end
         data(epoch, frame_words, 0);
         gen.launched = 1'b0;
       end

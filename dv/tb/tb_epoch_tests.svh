@@ -85,13 +85,14 @@
       quiet_stale = model.stale_count;
     endtask
 
-    // no chain bit moved since quiet_begin, and the tiles of active cores stayed isolated
+    // No chain bit moved since quiet_begin, and the tiles of active cores stayed isolated. A
+    // tile prepared for a dropped join is restored with a tile reset, so an off core may reset.
     task quiet_end(string what, int unsigned stale_packets);
       wait_egress_idle();
       wait_cycles(600);
       for (int c = 0; c < num_cores; c++) begin
         if (tile_shifts[c] != quiet_shifts[c] || tile_captures[c] != quiet_captures[c] ||
-            tile_resets[c] != quiet_resets[c]) begin
+            (model.core_on[c] && tile_resets[c] != quiet_resets[c])) begin
           check_fail($sformatf("%s: tile %0d moved (%0d shifts, %0d captures, %0d resets)", what,
                                c, tile_shifts[c] - quiet_shifts[c],
                                tile_captures[c] - quiet_captures[c],
@@ -577,4 +578,55 @@
       expect_launch_registers("end");
       for (int c = 0; c < num_cores; c++) expect_restored(c);
       $display("%s: %0d loss checks, %0d launch checks", test_name, loss_checks, launch_checks);
+    endtask
+
+    // A lost CONFIG drops a pending set that names a core the active set has off, and the
+    // tile controller restores the tile it had prepared. The next layout joins it again.
+    task test_epoch_dropped_join();
+      int unsigned last;
+      layout_t next;
+      last = num_cores - 1;
+      ready_percent = 85;
+      valid_percent = 90;
+      loss_checks = 0;
+      start_link();
+      layout_now = loss_layout(4'd1, 0);
+      layout_now.field[last].mode = ModeOff;
+      new_streams(layout_now, 3);
+      send_config(layout_now);
+      send_data(layout_now, streams, 12, 4);
+
+      next = loss_layout(4'd2, 0);
+      send_config(next);
+      wait_tx_idle();
+      wait_cycles(400);
+      if (!(vif.iso_req[last] && vif.iso_ack[last])) begin
+        check_fail($sformatf("tile %0d not isolated for the pending set that names it", last));
+      end
+      check_registers();
+
+      quiet_begin();
+      send_config(loss_layout(4'd2, 2), 1'b1);
+      send_stale_data(4'd2, next.frame_words, 2);
+      quiet_end("pending join dropped", 1);
+      wait_cycles(400);
+      expect_restored(last);
+      require(!model.pending.valid && model.drops > 0, "the pending join was not dropped");
+      check_registers();
+      check_loss_registers("pending join dropped");
+
+      // the join comes back with a new epoch
+      streams[last] = new(ModeCompare, 1'b0);
+      streams[last].add_patterns(3);
+      layout_now = loss_layout(4'd3, 0);
+      send_config(layout_now);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      check_chains_now("before the cores leave");
+      stop_all(4'd4);
+      finish_model();
+      check_registers();
+      check_loss_registers("end");
+      expect_captures(last, 3);
+      for (int c = 0; c < num_cores; c++) expect_restored(c);
+      $display("%s: %0d loss checks, %0d joins", test_name, loss_checks, model.joins);
     endtask

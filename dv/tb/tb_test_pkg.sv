@@ -975,6 +975,7 @@ package tb_test_pkg;
         "epoch_header_sync": test_epoch_header_sync();
         "epoch_launch_loss": test_epoch_launch_loss();
         "epoch_launch_race_loss": test_epoch_launch_race_loss();
+        "epoch_dropped_join": test_epoch_dropped_join();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
