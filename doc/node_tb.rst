@@ -207,7 +207,8 @@ failed.
      - join waited, apply with core active and grant low, zero-frame apply
    * - ``join_refuse``
      - refused join, off after a refusal (no end marker), granted join after
-       a refused epoch, grant and refuse together
+       a refused epoch, grant and refuse together, and a join after a refused
+       set has been retired
      - join refused, join granted
    * - ``leave``
      - leaving at a pattern boundary and mid-pattern in both modes, with and

@@ -257,6 +257,25 @@
     data(epoch, 5, 2);
     drain("join with both levels");
     permit_both_percent = 0;
+
+    // a refused core under a retired set joins at the next layout
+    epoch = gen.fresh_epoch();
+    configure_off(epoch, 4);
+    data(epoch, 4, 0);
+    drain("leave");
+    wait_permit_low();
+    permit_refuse_percent = 100;
+    epoch = gen.fresh_epoch();
+    configure(epoch, 4, ModeStream, 1'b0, 8, 16);
+    data(epoch, 4, 2);
+    drain("refusal before a loss");
+    wait_permit_low();
+    gen.sync(1'b1);
+    permit_refuse_percent = 0;
+    epoch = gen.fresh_epoch();
+    configure(epoch, 4, ModeStream, 1'b0, 8, 16);
+    data(epoch, 4, 2);
+    drain("join after a refusal and a loss");
   endtask
 
   task automatic leave_after(mode_e mode, bit reload, int unsigned width, int unsigned frame_words,
