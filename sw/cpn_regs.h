@@ -78,7 +78,7 @@
 #define CPN_ERR_LBIST_DONE          0x00000100u
 #define CPN_ERR_LBIST_REFUSED       0x00000200u
 #define CPN_ERR_LAYOUT_LOST         0x00000800u
-#define CPN_ERR_W1C_MASK            0x0000007Fu
+#define CPN_ERR_W1C_MASK            0x00000C7Fu
 #define CPN_IRQ_EN_MASK             0x00000FFFu
 
 /* STALE_CNT and CRC_CNT */

@@ -176,7 +176,8 @@ def expected_values(p):
         "CPN_ERR_LBIST_DONE": 1 << q["ErrLbistDoneBit"],
         "CPN_ERR_LBIST_REFUSED": 1 << q["ErrLbistRefusedBit"],
         "CPN_ERR_LAYOUT_LOST": 1 << q["ErrLayoutLostBit"],
-        "CPN_ERR_W1C_MASK": mask(0, q["ErrEventW"]),
+        "CPN_ERR_W1C_MASK": (mask(0, q["ErrEventW"]) | 1 << q["ErrLaunchRefusedBit"]
+                             | 1 << q["ErrLayoutLostBit"]),
         "CPN_IRQ_EN_MASK": mask(0, q["ErrW"]),
         "CPN_COUNT_MASK": mask(0, q["CounterW"]),
         "CPN_EPOCH_ACTIVE_SHIFT": q["EpochActiveLsb"],
