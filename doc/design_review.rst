@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and by recomputing its budgets. Every finding that could be shown with a failing case is listed below with the fix now in the design. The first sixteen come from the review and the last five from a second reading of the architecture. A test named in the last column is a test of the top-level testbench unless it is marked as a node test. Where no test covers a finding yet, the column says pending.
+The architecture was reviewed before design work by working concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and by recomputing its budgets. Every finding that could be shown with a failing case is listed below with the fix now in the design. The first sixteen come from the review, the next five from a second reading of the architecture, and the last one from the epoch protocol model. A test named in the last column is a test of the top-level testbench unless it is marked as a node test. Where no test covers a finding yet, the column says pending.
 
 .. list-table::
    :header-rows: 1
@@ -117,3 +117,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - Serious
      - While unsynchronized, the ingress compares the last 32 bits received with SYNC after every lane transfer. The four bytes of the SYNC code all differ, so no rotation of it matches.
      - ``reset_bus``, ``header_resync``
+   * - P1
+     - A lost CONFIG leaves the old layout of its source in force. CONFIG E1 with layout A is pending and the CONFIG E1 that replaces it with layout B fails its CRC, so DATA E1 is shifted under A. Two lost CONFIGs from a source whose epochs alternate bring it back to the active epoch, and a header error followed by SYNC does the same. The ingress tracker that refuses LAUNCH shared the rule.
+     - Serious
+     - A CONFIG packet that is not committed, and the SYNC that ends a search, are a loss of their source (the epoch's top bit). The ingress marks them in stream order (``cfg_ok`` clear, ``resync`` on the SYNC), and every node and the tracker drop that source's pending set and retire its active set. A retired set matches no DATA header, keeps its tiles isolated and its slices' state, and is replaced by the next applied set. ``ERR`` bit 11 and ``EPOCH`` bit 5 show it.
+     - ``epoch_lost_replacement``, ``epoch_active_config``, ``epoch_lost_wraps_active``, ``epoch_header_sync``, ``epoch_launch_loss``, ``epoch_launch_race_loss``, ``epoch_dropped_join``, ``random_layouts`` with ``+inject``, node ``lost_replacement``, ``active_config``, ``lost_wraps``, ``header_sync`` and ``launch_loss``, and the model variants ``pending_kept_on_loss`` and ``active_kept_on_loss``
