@@ -16,22 +16,6 @@ Features not yet complete
   The layout flow, equivalence checks and gate-level simulation are not
   built.
 
-Weaknesses found by the protocol models
----------------------------------------
-
-The epoch model (see the protocol models section) passes only under rules
-that the design does not have yet. These are open:
-
-* A replacement CONFIG that is lost (bad CRC, or a header error followed by
-  SYNC) leaves the earlier pending layout in force, so the next DATA packet is
-  shifted under a layout the source meant to replace.
-* Two rejected CONFIG packets in a row can bring a source that alternates
-  epochs back to the active epoch, and its DATA is then shifted under the old
-  layout. The same happens when a CONFIG with the active epoch is rejected.
-* The ingress's copy of the pending and active sets, which decides the
-  refusal of a register launch, follows the nodes' rules as built, so it
-  shares the two weaknesses above.
-
 Mutants
 -------
 
@@ -66,6 +50,15 @@ Other weaknesses
   high.
 * A timeout setting below the synchronizer depth gives one timeout pulse after
   every reset of the tile-control domain.
+* A header error in any packet, a DATA packet included, retires the stream's
+  active layout when the search ends, so the tester must send a CONFIG packet
+  with a new epoch before its next DATA packet. The epoch model needs the
+  retirement only for lost CONFIG packets, but the ingress cannot tell which
+  packet a search skipped.
+* The epoch model has a single launched epoch, so it never reaches a launched
+  layout retired by a launch that fails the content check. That case is
+  checked by the top-level test ``epoch_launch_loss`` and the node test
+  ``launch_loss`` only.
 * From a random two-state start with TCK stopped during power-up, ``tdo_o``
   can read 1 under ``trst_ni`` before the first TCK edge, and the TAP
   crossing's own check of a request falling on its answer can fire. The
