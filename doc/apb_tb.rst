@@ -100,9 +100,10 @@ Tests
    * - ``registers``
      - every mapped register read and written, read-only registers written,
        ``WIDTH`` written with 3, every unmapped kind of address, stream events
-       from a bad header, stale DATA packets, a rejected, an accepted and a
-       repeated CONFIG packet, a DATA header that applies it, a frame length
-       mismatch and a bad frame CRC, then a bus reset
+       from a bad header, stale DATA packets, a rejected and an accepted
+       CONFIG packet, a DATA header that applies it, a frame length mismatch,
+       a bad frame CRC, the CONFIG packet repeated with the active epoch,
+       which retires the set and sets ``ERR`` bit 11, then a bus reset
      - reset values and ``ID`` fields, masks of reserved bits, ``PSLVERR`` and
        no effect for ``WIDTH`` = 3 and unmapped addresses, write-one-to-clear of
        ``ERR``, ``COUNTER_CLEAR``, counters, ``EPOCH``, ``irq_o``, and reset

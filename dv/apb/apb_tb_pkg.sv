@@ -101,7 +101,8 @@ package apb_tb_pkg;
     int unsigned num_cores;
     logic [1:0] lanes;
     logic [6:0] err;
-    logic [10:0] irq_en;
+    logic layout_lost;
+    logic [11:0] irq_en;
     logic [15:0] stale_count;
     logic [15:0] crc_count;
     logic [12:0] epoch;
@@ -118,6 +119,7 @@ package apb_tb_pkg;
     function void reset();
       lanes = 2'd2;
       err = '0;
+      layout_lost = 1'b0;
       irq_en = '0;
       stale_count = '0;
       crc_count = '0;
@@ -168,8 +170,8 @@ package apb_tb_pkg;
         AddrId: return IdCode | IdVersion | 32'(num_cores);
         AddrCtrl: return '0;
         AddrWidth: return {30'h0, lanes};
-        AddrErr: return {24'h0, core_error(), err};
-        AddrIrqEn: return {21'h0, irq_en};
+        AddrErr: return {20'h0, layout_lost, 3'h0, core_error(), err};
+        AddrIrqEn: return {20'h0, irq_en};
         AddrStaleCnt: return {16'h0, stale_count};
         AddrCrcCnt: return {16'h0, crc_count};
         AddrEpoch: return {19'h0, epoch};
@@ -206,8 +208,11 @@ package apb_tb_pkg;
           end
         end
         AddrWidth: lanes = data[1:0];
-        AddrErr: err &= ~data[6:0];
-        AddrIrqEn: irq_en = data[10:0];
+        AddrErr: begin
+          err &= ~data[6:0];
+          if (data[11]) layout_lost = 1'b0;
+        end
+        AddrIrqEn: irq_en = data[11:0];
         default: ;
       endcase
     endfunction
@@ -218,7 +223,7 @@ package apb_tb_pkg;
     endfunction
 
     function logic irq();
-      return |({core_error(), err} & irq_en[7:0]);
+      return |({core_error(), err} & irq_en[7:0]) || (layout_lost && irq_en[11]);
     endfunction
 
     function void stale_event();

@@ -181,10 +181,7 @@
     model.epoch = epoch[12:0];
     read_reg(AddrErr);
 
-    // CONFIG with the active epoch, frame length mismatch, frame CRC
-    stream_packet(words);
-    model.err[ErrCfgEpoch] = 1'b1;
-    read_reg(AddrErr);
+    // frame length mismatch, frame CRC, then CONFIG with the active epoch, which retires it
     stream_packet({data_header(4'd3, 2, 0)});
     model.stale_event();
     model.err[ErrLayoutMismatch] = 1'b1;
@@ -192,10 +189,20 @@
     stream_packet({data_header(4'd3, 1, 1), 32'h1234_5678, crc32_words({32'h1234_5678}) ^ 32'h1});
     model.crc_event();
     stream_packet({data_header(4'd3, 1, 1), 32'h8765_4321, crc32_words({32'h8765_4321})});
+    stream_packet(words);
+    model.err[ErrCfgEpoch] = 1'b1;
+    model.layout_lost = 1'b1;
+    model.epoch[5] = 1'b1;
+    read_reg(AddrErr);
+    read_reg(AddrEpoch);
     check_all_registers();
     write_reg(AddrIrqEn, 32'hFF);
     check_irq();
     write_reg(AddrErr, 32'h7F);
+    check_irq();
+    write_reg(AddrIrqEn, 32'h800);
+    check_irq();
+    write_reg(AddrErr, 32'h800);
     check_irq();
     write_reg(AddrCtrl, 32'h1);
     check_all_registers();

@@ -222,7 +222,7 @@ package tap_tb_pkg;
   class reg_model;
     int unsigned num_cores;
     logic [1:0] lanes;
-    logic [10:0] irq_en;
+    logic [11:0] irq_en;
     logic [3:0] settle[];
     logic [31:0] lbist[][CoreLbistWords];
 
@@ -269,7 +269,7 @@ package tap_tb_pkg;
       end
       case (addr)
         AddrWidth: return 32'h3;
-        AddrIrqEn: return 32'h7FF;
+        AddrIrqEn: return 32'hFFF;
         default: return '0;
       endcase
     endfunction
@@ -289,7 +289,7 @@ package tap_tb_pkg;
       case (addr)
         AddrId: return {16'hC0E5, 8'h01, 8'(num_cores)};
         AddrWidth: return {30'h0, lanes};
-        AddrIrqEn: return {21'h0, irq_en};
+        AddrIrqEn: return {20'h0, irq_en};
         default: return '0;
       endcase
     endfunction
@@ -320,7 +320,7 @@ package tap_tb_pkg;
       end
       case (addr)
         AddrWidth: lanes = data[1:0];
-        AddrIrqEn: irq_en = data[10:0];
+        AddrIrqEn: irq_en = data[11:0];
         default: ;
       endcase
     endfunction
