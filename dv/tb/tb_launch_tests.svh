@@ -82,6 +82,22 @@
       launch_expect(RegLaunchStatus, expected, 32'hF, {what, " LAUNCH_STATUS"});
     endtask
 
+    // The empty DATA header applies the layout at node 0 only once every joining core has its
+    // permit, which can come after LAUNCH_STATUS has settled.
+    task wait_epoch_active(bit [3:0] epoch, string what);
+      bit [31:0] value;
+      int unsigned polls;
+      polls = 0;
+      do begin
+        apb_read(RegEpoch, value);
+        polls++;
+      end while (!(value[4] && value[3:0] == epoch) && polls < 200);
+      if (!(value[4] && value[3:0] == epoch)) begin
+        check_fail($sformatf("%s: EPOCH %h, epoch %h never active", what, value, epoch));
+      end
+      launch_checks++;
+    endtask
+
     task expect_launch_registers(string what);
       bit [31:0] errors;
       errors = model.err_register();
@@ -132,6 +148,7 @@
       seen = words_checked;
       launch_now(launched, 1'b1, "launch 0xB");
       require(model.active.valid && model.active.epoch == 4'hB, "launched layout not active");
+      wait_epoch_active(4'hB, "after launch");
       expect_launch_registers("after launch");
       wait_cycles(200);
       require(words_checked == seen && model.entries.size() == 0,
