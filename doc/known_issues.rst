@@ -59,6 +59,11 @@ Other weaknesses
   layout retired by a launch that fails the content check. That case is
   checked by the top-level test ``epoch_launch_loss`` and the node test
   ``launch_loss`` only.
+* Only the epoch loss tests and ``random_layouts`` with ``+inject`` compare
+  ``ERR`` bit 11 and ``EPOCH`` bit 5 with the model. The other top-level tests
+  keep their older register masks, so a layout lost event or a retired set
+  that they provoke (a rejected CONFIG in ``crc_errors``, for example) is
+  checked only through the stale packets that follow it.
 * From a random two-state start with TCK stopped during power-up, ``tdo_o``
   can read 1 under ``trst_ni`` before the first TCK edge, and the TAP
   crossing's own check of a request falling on its answer can fire. The
