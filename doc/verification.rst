@@ -129,9 +129,10 @@ their width. It follows the Stream and packets specification for
 synchronization (the last 32 bits received are compared with the SYNC code
 after every transfer), header checks, framing, CRC checks and the CONFIG
 content rules, and the Epoch protocol specification for the active and pending
-sets, the verdicts and the losses of each source. For every DATA word it does not drop it records which
-field bits belong to which core and appends them to the core's in stream, which
-it cuts into mask, init and shift words by the pattern position of the core.
+sets, the verdicts and the losses of each source. For every DATA word it does
+not drop it records which field bits belong to which core and appends them to
+the core's in stream, which it cuts into mask, init and shift words by the
+pattern position of the core.
 
 Egress words are resolved when the monitor completes them. A payload word then
 needs the out bits of the shift words that overlap it, and the core model runs
@@ -419,9 +420,9 @@ egress never stalled.
        frame length. Then a new layout E3 and the same loss with the
        replacing CONFIG's header corrupted and a SYNC. After each loss no
        tile may shift or capture, no tile of an active core may reset, every
-       active tile stays isolated,
-       and ``ERR`` bit 11, ``EPOCH.ACTIVE_RETIRED``, ``STALE_CNT`` and the
-       interrupt of bit 11 follow the model. A new epoch then continues every
+       active tile stays isolated, and ``ERR`` bit 11,
+       ``EPOCH.ACTIVE_RETIRED``, ``STALE_CNT`` and the interrupt of bit 11
+       follow the model. A new epoch then continues every
        test, and every tile's chains are compared with the model before the
        cores leave, including the shifts that no capture has checked.
      - epoch losses, retired sets, no layout mismatch on a retired epoch
