@@ -129,9 +129,10 @@ their width. It follows the Stream and packets specification for
 synchronization (the last 32 bits received are compared with the SYNC code
 after every transfer), header checks, framing, CRC checks and the CONFIG
 content rules, and the Epoch protocol specification for the active and pending
-sets and the verdicts. For every DATA word it does not drop it records which
-field bits belong to which core and appends them to the core's in stream, which
-it cuts into mask, init and shift words by the pattern position of the core.
+sets, the verdicts and the losses of each source. For every DATA word it does
+not drop it records which field bits belong to which core and appends them to
+the core's in stream, which it cuts into mask, init and shift words by the
+pattern position of the core.
 
 Egress words are resolved when the monitor completes them. A payload word then
 needs the out bits of the shift words that overlap it, and the core model runs
@@ -306,8 +307,13 @@ egress never stalled.
      - review S4
    * - ``random_layouts``
      - six random layouts with random modes, mask reload, offsets, widths,
-       frame lengths, packet sizes and backpressure
-     - throughput of legal layouts, layout changes
+       frame lengths, packet sizes and backpressure. With ``+inject=N`` each
+       CONFIG packet and each DATA packet gets an error with N percent: a bad
+       CRC word or a broken header and a SYNC for CONFIG, a bad frame CRC or a
+       broken header and a SYNC for DATA. The model judges every packet, and
+       the test then checks every tile's chains, ``ERR`` bit 11 and
+       ``EPOCH`` at the end. ``+epochs=N`` sets the number of layouts.
+     - throughput of legal layouts, layout changes, losses at random
    * - ``pattern_sets``
      - plays the pattern files given as ``+patterns0=FILE``, ``+patterns1=FILE``
        and checks every cared out bit against the file as well as the model.
@@ -407,6 +413,65 @@ egress never stalled.
        CONFIG, which goes first and whose pending set the stream CONFIG
        replaces. DATA of the launched epoch is then stale.
      - review S6, ingress insertion point
+   * - ``epoch_lost_replacement``
+     - layout A in force partway into every core's test, CONFIG E2 pending,
+       then a CONFIG E2 with another layout of the same frame length and a bad
+       CRC word, DATA E2, DATA of the retired E1 and DATA of E1 with another
+       frame length. Then a new layout E3 and the same loss with the
+       replacing CONFIG's header corrupted and a SYNC. After each loss no
+       tile may shift or capture, no tile of an active core may reset, every
+       active tile stays isolated, and ``ERR`` bit 11,
+       ``EPOCH.ACTIVE_RETIRED``, ``STALE_CNT`` and the interrupt of bit 11
+       follow the model. A new epoch then continues every
+       test, and every tile's chains are compared with the model before the
+       cores leave, including the shifts that no capture has checked.
+     - epoch losses, retired sets, no layout mismatch on a retired epoch
+   * - ``epoch_active_config``
+     - a CONFIG with the active epoch and another layout, DATA of that epoch
+       at both frame lengths, then a second CONFIG with the retired epoch,
+       which commits nothing and raises no layout lost event. Same checks as
+       above.
+     - CONFIG with the active epoch
+   * - ``epoch_lost_wraps_active``
+     - active E1, CONFIG E2 with a bad CRC, DATA E2, CONFIG E1 with a bad CRC,
+       DATA E1 at both frame lengths, then the same with the last CONFIG E1
+       good. Same checks as above.
+     - two losses that wrap back to the active epoch
+   * - ``epoch_header_sync``
+     - a DATA header with a bad check code, the SYNC that ends the search,
+       DATA of the old active epoch, then at width 8 two stray bytes before a
+       second broken header, which finds nothing left to retire. The next
+       layout turns the last core off, judged against the retired set, and
+       the one after brings it back with a new test.
+     - search after a header error
+   * - ``epoch_launch_loss``
+     - a launched layout active while the stream loses a DATA header and a
+       CONFIG: stream DATA of the launched epoch is still processed. A LAUNCH
+       over a stream pending set is refused and accepted once a lost CONFIG
+       has dropped that set. A launched pending set survives a stream search
+       and still refuses a LAUNCH. A launched CONFIG with an illegal width
+       retires the launched layout, after which a LAUNCH with the retired
+       epoch is refused, and under a stream layout it leaves that layout in
+       force. A LAUNCH during a search over a stream pending set is refused,
+       because the loss comes with the SYNC, and one without a pending set is
+       applied and outlives the SYNC. Every tile's chains are compared with
+       the model before the cores leave.
+     - losses of each source, launch refusals by the tracker
+   * - ``epoch_launch_race_loss``
+     - a stream CONFIG pending, then ``LAUNCH`` written inside a second stream
+       CONFIG with a bad CRC word, stopped after each of its words but the
+       last. The tracker has dropped the pending set by the time the launch
+       is decided, so the launch goes in and its layout applies. Then a bus
+       CONFIG with a launched epoch, which is rejected as a loss of the stream
+       and leaves a launched pending set in force.
+     - ingress tracker and loss in the same packet, source of a rejected
+       CONFIG
+   * - ``epoch_dropped_join``
+     - the last core off, then a CONFIG that names it: its tile must be
+       isolated and ``CORE_STATUS`` bit 8 set. A lost CONFIG drops that
+       pending set, the tile is restored, bit 8 falls, and a later layout joins
+       the core with a new test.
+     - a dropped pending set that had prepared a tile
    * - ``disagree_fault``
      - the verdict tag on the beat from node 0 to node 1 is forced to apply on
        an active DATA header, and ``ERR.DISAGREE`` is checked. The force is the
