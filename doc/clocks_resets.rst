@@ -69,7 +69,10 @@ Reset of one domain alone
        sequence (tile reset, isolation release, fabric restore), and an OCC
        request already raised is held until its acknowledge arrives or times out.
        An APB access in progress is ended with PSLVERR, and accesses made while
-       the bus domain is in reset are answered with PSLVERR and not performed.
+       the bus domain is in reset are answered with PSLVERR and not performed,
+       within the window given in the interface section (Register access near
+       a reset). The window ends with the fourth rising edge of ``pclk_i``
+       after the bus domain has left reset.
    * - ``tile_ctl_rst_ni`` alone
      - The tile-control domain enters reset on the second rising edge of
        ``clk_i`` after the input falls, and the permit and scan allow fall
@@ -90,8 +93,22 @@ Reset of one domain alone
      - The APB front end returns to idle with ``pready_o`` low. If a request
        was outstanding across the crossing, the bus side sees it fall and ends
        it, and the front end raises no new request until the acknowledge is
-       low. A write already performed in the bus domain stays performed.
+       low. A write already performed in the bus domain stays performed. A
+       transfer is taken no earlier than the third rising edge of ``pclk_i``
+       after ``presetn_i`` rises, and no error is given because of this reset.
    * - ``trst_ni`` alone
      - The TAP enters Test-Logic-Reset with IDCODE selected. An access in
        flight may or may not be performed and its result is lost (see the test
        access port section).
+
+Power-up
+--------
+
+Every reset input must be low at power-up. The flops of the APB and TAP
+domains take their reset asynchronously and hold it for as long as the reset is
+low, so ``tck_i`` may be stopped through the whole power-up and ``tdo_o``
+reads 0 under ``trst_ni`` from the start. The bus and tile-control domains
+take their reset on edges of ``clk_i``, so ``clk_i`` must run for at least
+three cycles while ``rst_ni`` and ``tile_ctl_rst_ni`` are low. Register access
+after power-up follows the bus reset window of the interface section (Register
+access near a reset), counted from the rise of ``rst_ni``.

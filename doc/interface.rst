@@ -182,6 +182,114 @@ PSLVERR answers an unmapped address, a refused access (see the register
 section) and any access while the bus domain is in reset. An access answered
 with PSLVERR is not performed.
 
+Register access near a reset
+----------------------------
+
+The rules below count rising edges of ``pclk_i`` and ``tck_i``. An APB transfer
+starts at the rising edge of ``pclk_i`` that ends its setup phase, the first
+one that samples ``psel_i`` high. A TAP access is launched at the rising edge
+of ``tck_i`` that leaves Update-DR under ``REG_ACCESS``. Where an edge is
+named below and the event before it falls within a flop's setup or recovery
+time of that edge, the next edge takes its place.
+
+The bus domain enters reset at the second rising edge of ``clk_i`` after
+``rst_ni`` falls and leaves it at the second rising edge after ``rst_ni``
+rises. Each port keeps a flag that the bus domain's reset sets at once and
+that reaches the port's logic through a synchronizer of two stages, from the
+third edge of the port's clock after the bus domain entered reset. The flag is
+cleared at the clearing edge:
+
+* APB: the first rising edge of ``pclk_i`` after the bus domain has left reset
+  at which the APB side has no request up;
+* TAP: the first rising edge of ``tck_i`` after the bus domain has left reset
+  at which the crossing is idle and the flag has reached the TAP logic.
+
+The cleared flag needs two more edges to reach the port's logic.
+
+.. list-table:: Error window of each port
+   :header-rows: 1
+
+   * - Start or launch at
+     - APB transfer
+     - TAP access
+   * - the first or second edge after the bus domain enters reset
+     - raises its request and ends with PSLVERR when the bus side refuses it
+       after the reset. It is served only if the reset ended before the
+       request reached the bus domain.
+     - sent across and dropped by the bus side after the reset. It is served
+       only if the reset ended before the request reached the bus domain.
+   * - the third edge after the bus domain enters reset, up to the second edge
+       after the clearing edge
+     - ends with PSLVERR in its first access cycle, with no wait state
+     - dropped at once (``DROPPED`` set, ``DONE_COUNT`` advances), or ignored
+       while ``BUSY`` reads 1
+   * - the third edge after the clearing edge, or later
+     - served
+     - served
+
+After a reset that met no access in flight, the clearing edge of the APB port
+is the first edge of ``pclk_i`` after the bus domain leaves reset. In cycles of
+each clock from the rise of ``rst_ni`` this gives:
+
+* an APB transfer that starts at the fourth rising edge of ``pclk_i`` after the
+  second rising edge of ``clk_i`` that follows the rise of ``rst_ni``, or
+  later, is served;
+* a TAP access launched at the fourth rising edge of ``tck_i`` after that
+  ``clk_i`` edge, and at the sixth or later after the bus domain entered
+  reset, is served.
+
+An APB transfer that was waiting when the bus reset began keeps its request up
+until it ends, so the clearing edge is the edge after its last access cycle. A
+TAP access in flight moves the clearing edge until its crossing is idle again
+(see the test access port section).
+
+.. list-table:: Access after each reset
+   :header-rows: 1
+
+   * - Reset released
+     - APB transfer that starts at the first ``pclk_i`` edge after it
+     - TAP access
+   * - power-up, every reset asserted together
+     - waits until the third rising edge of ``pclk_i`` after ``presetn_i``
+       rises, where the APB side has sampled the crossing, and is decided by
+       the window above as if it started there. The window is counted from
+       ``rst_ni``, and the release of ``presetn_i`` does not lengthen it.
+     - the first launch comes after the scans that load ``REG_ACCESS`` and is
+       decided by the window above
+   * - ``rst_ni`` alone
+     - decided by the window above. When two or more rising edges of
+       ``pclk_i`` came between the bus domain entering reset and the rise of
+       ``rst_ni``, it ends with PSLVERR in its first access cycle and is not
+       performed.
+     - decided by the window above. When two or more rising edges of
+       ``tck_i`` came between the bus domain entering reset and the rise of
+       ``rst_ni``, a launch at the first edge after the rise is dropped, or
+       ignored while ``BUSY`` reads 1.
+   * - ``presetn_i`` alone
+     - waits until the third rising edge of ``pclk_i`` after ``presetn_i``
+       rises and until the bus side has finished any transfer that the reset
+       cut, then is served
+     - not affected
+   * - ``trst_ni`` alone
+     - not affected
+     - the first launch that the scans allow is served, unless an access cut
+       by the reset is still being finished, in which case ``BUSY`` reads 1
+       and the launch is ignored (``IGNORED`` set)
+   * - ``tile_ctl_rst_ni`` alone
+     - not affected
+     - not affected
+
+A transfer that ends with PSLVERR, and a TAP access that ends dropped, are
+not performed. Outside the windows above neither port answers with an error
+or a drop because of a reset. The register file's own errors (unmapped
+address, refused write) are given in the register section.
+
+The windows assume that ``pclk_i`` is no faster than ``clk_i`` and that
+``tck_i`` is at most a quarter of the ``clk_i`` frequency. A request raised
+after the window then reaches the bus side only after the bus side has seen
+its request line low since its own reset, which it needs before it serves a
+request.
+
 Meeting points
 --------------
 
@@ -192,8 +300,11 @@ Meeting points
      - Requests
      - Outcome
    * - register file
-     - APB and TAP access in the same cycle
-     - APB first, then TAP. Otherwise in order of arrival.
+     - APB and TAP access in the same cycle of ``clk_i``
+     - APB first, then TAP in the next cycle. Each port has one access in the
+       register file at a time, so a passed-over TAP request is taken in the
+       cycle after the APB request, before any further APB request. Requests
+       in different cycles are taken in order of arrival.
    * - ``WIDTH`` register and the ingress
      - a write while a packet or partial word is in the ingress
      - the new width applies at the first word boundary between packets

@@ -280,8 +280,8 @@ after ``rst_ni`` falls and leaves it two cycles after ``rst_ni`` rises. The
 flag reaches the TAP logic through a synchronizer on TCK and acts from the
 third rising edge after the bus domain enters reset (the fourth if that comes
 close to the first edge). It is cleared at the first rising edge after the bus
-domain has left reset at which the crossing is idle (or the next one, if the
-release comes close to that edge). A launch at the clearing edge or at either
+domain has left reset at which the crossing is idle and the flag has reached
+the TAP logic (or the next one, if the release comes close to that edge). A launch at the clearing edge or at either
 of the next two edges is still dropped, and a launch after them is served. A
 pulse on ``rst_ni`` that covers no rising edge of ``clk_i`` can be missed by
 the bus domain. It then resets nothing, sets no flag, and the access goes on as
