@@ -600,6 +600,172 @@ package cpn_model_pkg;
     endfunction
   endclass
 
+  // outcome of a register access made near a reset, as the specification bounds it
+  typedef enum int {
+    AccessEither,
+    AccessError,
+    AccessServed
+  } access_outcome_e;
+
+  class access_model;
+    realtime clk_period;
+    realtime pclk_period;
+
+    // rst_ni as the bus domain takes it: the domain is surely in reset from the third
+    // edge low and has surely left it at the second edge high
+    realtime bus_fall_at;
+    realtime bus_enter_at;
+    realtime bus_rise_at;
+    realtime bus_leave_at;
+    int unsigned low_edges;
+    int unsigned high_edges;
+    bit bus_low;
+
+    // an apb transfer that waited across the end of a reset keeps the crossing busy
+    realtime apb_busy_until;
+    realtime apb_rise_at;
+
+    // tck edges since the domain entered reset and since it left it
+    int unsigned tck_edges_in_reset;
+    realtime tap_drop_from;
+    realtime tck_after_leave[$];
+
+    function new();
+      clk_period = 2.5;
+      pclk_period = 7.3;
+      bus_fall_at = -1;
+      bus_enter_at = -1;
+      bus_rise_at = -1;
+      bus_leave_at = -1;
+      low_edges = 0;
+      high_edges = 0;
+      bus_low = 1'b0;
+      apb_busy_until = -1;
+      apb_rise_at = -1;
+      tck_edges_in_reset = 0;
+      tap_drop_from = -1;
+    endfunction
+
+    // port events
+
+    function void rst_changed(logic level);
+      if (level === 1'b0 && !bus_low) begin
+        bus_low = 1'b1;
+        bus_fall_at = $realtime;
+        bus_enter_at = -1;
+        bus_rise_at = -1;
+        bus_leave_at = -1;
+        low_edges = 0;
+        apb_busy_until = -1;
+        tck_edges_in_reset = 0;
+        tap_drop_from = -1;
+        tck_after_leave.delete();
+      end else if (level === 1'b1 && bus_low) begin
+        bus_low = 1'b0;
+        bus_rise_at = $realtime;
+        high_edges = 0;
+      end
+    endfunction
+
+    function void clk_edge();
+      if (bus_low) begin
+        low_edges++;
+        if (low_edges == 3) bus_enter_at = $realtime;
+      end else if (bus_rise_at >= 0 && bus_leave_at < 0) begin
+        high_edges++;
+        if (high_edges == 2) bus_leave_at = $realtime;
+      end
+    endfunction
+
+    function void presetn_changed(logic level);
+      if (level === 1'b1) apb_rise_at = $realtime;
+    endfunction
+
+    function void tck_edge();
+      if (bus_enter_at >= 0 && bus_leave_at < 0) begin
+        tck_edges_in_reset++;
+        if (tck_edges_in_reset == 4) tap_drop_from = $realtime;
+      end else if (bus_leave_at >= 0 && tck_after_leave.size() < 8) begin
+        tck_after_leave.push_back($realtime);
+      end
+    endfunction
+
+    // a reset that did not hold for three edges may be missed or taken
+    function bit bus_reset_taken();
+      return bus_enter_at >= 0;
+    endfunction
+
+    function realtime apb_served_from();
+      realtime start;
+      if (bus_rise_at < 0) return 0;
+      start = (apb_busy_until > bus_rise_at) ? apb_busy_until : bus_rise_at;
+      return start + 3 * clk_period + 4 * pclk_period;
+    endfunction
+
+    function access_outcome_e apb_outcome(realtime setup_at);
+      if (bus_fall_at < 0) return AccessServed;
+      if (!bus_reset_taken()) begin
+        if (bus_low || setup_at < apb_served_from()) return AccessEither;
+        return AccessServed;
+      end
+      if (setup_at > bus_enter_at && (bus_rise_at < 0 || setup_at < bus_rise_at)) begin
+        return AccessError;
+      end
+      if (bus_rise_at >= 0 && setup_at >= apb_served_from()) return AccessServed;
+      return AccessEither;
+    endfunction
+
+    // Judges one transfer from its setup edge, its end, its access cycles and its result,
+    // and gives a reason when the result breaks the window. A transfer that the register
+    // file may refuse on its own is judged only inside the reset.
+    function string apb_judge(realtime setup_at, realtime end_at, int unsigned waits,
+                              bit error, bit may_refuse);
+      access_outcome_e outcome;
+      outcome = apb_outcome(setup_at);
+      if (bus_rise_at >= 0 && setup_at < apb_served_from() && end_at > bus_rise_at && error &&
+          waits > 1) begin
+        apb_busy_until = end_at;
+      end
+      case (outcome)
+        AccessError: begin
+          if (!error || waits != 1) begin
+            return $sformatf({"started at %0t in a bus reset (rst_ni fell at %0t, domain in ",
+                              "reset by %0t): expected PSLVERR in the first access cycle, seen ",
+                              "PSLVERR %0b after %0d access cycles"}, setup_at, bus_fall_at,
+                             bus_enter_at, error, waits);
+          end
+        end
+        AccessServed: begin
+          if (error && !may_refuse) begin
+            return $sformatf({"started at %0t, %0t after rst_ni rose and past the window ",
+                              "(served from %0t): expected to be served, seen PSLVERR"},
+                             setup_at, setup_at - bus_rise_at, apb_served_from());
+          end
+        end
+        default: begin
+        end
+      endcase
+      return "";
+    endfunction
+
+    // A tap launch on a tck edge that comes while the flag surely acts, or on the first
+    // three edges after the domain has left reset, is dropped. From the fifth edge after
+    // that it is served.
+    function access_outcome_e tap_outcome(realtime launch_at);
+      int unsigned after;
+      if (bus_fall_at < 0 || !bus_reset_taken()) return AccessServed;
+      if (bus_leave_at < 0 || launch_at <= bus_leave_at) begin
+        if (tap_drop_from >= 0 && launch_at >= tap_drop_from) return AccessError;
+        return AccessEither;
+      end
+      after = 0;
+      foreach (tck_after_leave[i]) if (tck_after_leave[i] <= launch_at) after++;
+      if (after <= 3) return AccessError;
+      if (after == 4) return AccessEither;
+      return AccessServed;
+    endfunction
+  endclass
+
   class egress_entry;
     entry_kind_e kind;
     bit [31:0] word;
@@ -660,6 +826,9 @@ package cpn_model_pkg;
     // knobs
     bit refuse_join[MaxCores];
 
+    // register access near resets
+    access_model access;
+
     // egress
     egress_entry entries[$];
     bit [31:0] egress_crc;
@@ -683,6 +852,7 @@ package cpn_model_pkg;
       leaves = 0;
       packet_count = 0;
       frame_count = 0;
+      access = new();
       reset_state();
     endfunction
 

@@ -122,7 +122,6 @@
       valid_percent = 90;
       launch_checks = 0;
       start_link();
-      wait_cycles(100);
       launch_expect(RegLaunchStatus, 32'h0, 32'hF, "LAUNCH_STATUS reset value");
       launched = launch_layout(4'hB, 32, 1'b1);
       stage_layout(launched);
@@ -179,7 +178,6 @@
       valid_percent = 90;
       launch_checks = 0;
       start_link();
-      wait_cycles(100);
       stream_a = spread_layout(4'd1, ModeStream, 1'b0, 32, 0);
       new_streams(stream_a, 2);
       send_config(stream_a);
@@ -277,7 +275,6 @@
       valid_percent = 90;
       launch_checks = 0;
       start_link();
-      wait_cycles(100);
       tester = spread_layout(4'd1, ModeStream, 1'b0, 32, 0);
       new_streams(tester, 2);
       send_config(tester);

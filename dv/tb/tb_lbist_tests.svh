@@ -190,7 +190,6 @@
       if (!lbist_cases_from_args(cases)) return;
       ready_percent = 80;
       start_link();
-      wait_cycles(100);
       foreach (cases[i]) lbist_run_checked(i % num_cores, cases[i], cases[i].signature, i == 0);
       wrong = cases[0];
       lbist_run_checked(num_cores - 1, wrong, wrong.signature ^ 64'h8000_0000_0000_0001);
@@ -212,7 +211,6 @@
       stream_core = num_cores - 1;
       ready_percent = 75;
       start_link();
-      wait_cycles(100);
       layout_now = empty_layout(4'd1, 2);
       set_field(layout_now, stream_core, ModeStream, 1'b1, 8, 32);
       new_streams(layout_now, 8);
@@ -267,7 +265,6 @@
       ready_percent = 100;
       valid_percent = 100;
       start_link();
-      wait_cycles(50);
       lbist_wins = 0;
       stream_wins = 0;
       flips = 0;
@@ -403,7 +400,6 @@
       layout_now.frame_words = (offset + 31) / 32;
       ready_percent = 85;
       start_link();
-      wait_cycles(50);
       for (int c = 0; c < num_cores; c++) begin
         streams[c] = new(present[c] ? ModeCompare : ModeStream, present[c] ? sets[c].reload : 1'b0);
 

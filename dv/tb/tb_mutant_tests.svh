@@ -93,7 +93,6 @@
       int unsigned irq_delay;
       ready_percent = 100;
       start_link();
-      wait_cycles(100);
       one.seed = 48'h3C5A_91E2_7B04;
       one.patterns = 40;
       one.mask = '1;

@@ -1,6 +1,3 @@
-    // bus clock period, for the windows of bus reset handling
-    localparam realtime ClkPeriod = 2.5;
-
     realtime pclk_period = 0;
     bit [31:0] irq_enable_now = '0;
 
@@ -10,16 +7,11 @@
       first = $realtime;
       @(posedge vif.pclk);
       pclk_period = $realtime - first;
+      model.access.pclk_period = pclk_period;
     endtask
 
-    // A transfer that waits in the crossing after the reset ends keeps the crossing busy, so
-    // the window is then counted from its end.
-    realtime straddle_end_at = -1;
-
     function realtime served_from();
-      realtime start;
-      start = (straddle_end_at > reset_rise_at) ? straddle_end_at : reset_rise_at;
-      return start + 3 * ClkPeriod + 4 * pclk_period;
+      return model.access.apb_served_from();
     endfunction
 
     // rst_ni alone, asserted and released a random time into a clock cycle
@@ -29,7 +21,6 @@
       reset_fall_at = $realtime;
       reset_enter_at = -1;
       reset_rise_at = -1;
-      straddle_end_at = -1;
       model.bus_reset();
       irq_enable_now = '0;
       tx_queue.delete();
@@ -56,27 +47,13 @@
       bus_reset_release();
     endtask
 
-    // Judges the last access against the last bus reset. A transfer that started once the
-    // domain was surely in reset ends in its first access cycle with PSLVERR, and one that
-    // started past the window after the reset is served. Other transfers may end either way.
-    function void apb_judge(string what, bit error);
+    // Judges the last access against the model's window around the last bus reset. Every
+    // access of apb_access passes here, with a refusal of the register file allowed.
+    function void apb_judge(string what, bit error, bit may_refuse = 1'b0);
+      string reason;
       if (!apb_done) return;
-      if (reset_rise_at >= 0 && apb_setup_at < served_from() && apb_end_at > reset_rise_at &&
-          error && apb_waits > 1) begin
-        straddle_end_at = apb_end_at;
-      end
-      if (reset_enter_at >= 0 && apb_setup_at > reset_enter_at &&
-          (reset_rise_at < 0 || apb_setup_at < reset_rise_at)) begin
-        if (!error || apb_waits != 1) begin
-          check_fail($sformatf({"%s started at %0t in a bus reset (rst_ni fell at %0t, domain in ",
-                                "reset by %0t): expected PSLVERR in the first access cycle, seen ",
-                                "PSLVERR %0b after %0d access cycles"}, what, apb_setup_at,
-                               reset_fall_at, reset_enter_at, error, apb_waits));
-        end
-      end else if (reset_rise_at >= 0 && apb_setup_at >= served_from() && error) begin
-        check_fail($sformatf("%s started at %0t, %0t after rst_ni rose: expected to be served, seen PSLVERR",
-                             what, apb_setup_at, apb_setup_at - reset_rise_at));
-      end
+      reason = model.access.apb_judge(apb_setup_at, apb_end_at, apb_waits, error, may_refuse);
+      if (reason != "") check_fail($sformatf("%s %s", what, reason));
     endfunction
 
     task apb_read_judged(bit [RegAddrW-1:0] address, output bit [31:0] data, output bit error,

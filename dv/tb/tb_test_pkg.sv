@@ -78,6 +78,7 @@ package tb_test_pkg;
       error = vif.pslverr;
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
+      apb_judge($sformatf("APB %s of %h", write ? "write" : "read", address), error, 1'b1);
     endtask
 
     task apb_write(input bit [RegAddrW-1:0] address, input bit [31:0] data,
@@ -199,6 +200,11 @@ package tb_test_pkg;
       vif.trst_n = 1'b1;
       current_width = 32;
       wait_cycles(8);
+      // the next access starts on the first pclk_i edge past the window of bus reset handling
+      @(negedge vif.pclk);
+      while ($realtime + model.access.pclk_period / 2 < model.access.apb_served_from()) begin
+        @(negedge vif.pclk);
+      end
     endtask
 
     task check_registers(bit [MaxCores-1:0] check_permit = '1);
@@ -837,9 +843,6 @@ package tb_test_pkg;
     task test_registers();
       bit [31:0] data;
       start_link();
-
-      // the first access after a reset is judged by the reset tests
-      wait_cycles(100);
       apb_expect(RegId, 32'hC0E5_0100 | num_cores, 32'hFFFF_FFFF, "ID");
       apb_expect(RegWidth, 32'h2, 32'hFFFF_FFFF, "WIDTH reset value");
       apb_write(RegWidth, 32'h3, 1'b1);

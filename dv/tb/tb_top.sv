@@ -11,6 +11,10 @@ module tb_top
 
   tb_if bus ();
 
+  localparam realtime ClkHalf = 1.25;
+  localparam realtime PclkHalf = 3.65;
+  localparam realtime TckHalf = 10;
+
   // stream
   logic [31:0] in_data;
   logic in_valid;
@@ -34,12 +38,6 @@ module tb_top
   logic [NumCores-1:0] tile_rst_ack;
   logic [NumCores-1:0][3:0] settle;
 
-  // tap, not built in the design yet
-  logic tck;
-  logic tms;
-  logic tdi;
-  logic tdo;
-
   logic start;
   string test_name;
   longint cycle;
@@ -48,18 +46,18 @@ module tb_top
 
   initial begin
     bus.clk = 1'b0;
-    forever #1.25 bus.clk = ~bus.clk;
+    forever #(ClkHalf) bus.clk = ~bus.clk;
   end
 
   initial begin
     bus.pclk = 1'b0;
     #(real'($urandom % 7300) / 1000.0);
-    forever #3.65 bus.pclk = ~bus.pclk;
+    forever #(PclkHalf) bus.pclk = ~bus.pclk;
   end
 
   initial begin
-    tck = 1'b0;
-    forever #10 tck = ~tck;
+    bus.tck = 1'b0;
+    forever #(TckHalf) bus.tck = ~bus.tck;
   end
 
   always_comb begin
@@ -120,11 +118,11 @@ module tb_top
     .prdata_o       (bus.prdata),
     .pready_o       (bus.pready),
     .pslverr_o      (bus.pslverr),
-    .tck_i          (tck),
+    .tck_i          (bus.tck),
     .trst_ni        (bus.trst_n),
-    .tms_i          (tms),
-    .tdi_i          (tdi),
-    .tdo_o          (tdo),
+    .tms_i          (bus.tms),
+    .tdi_i          (bus.tdi),
+    .tdo_o          (bus.tdo),
     .irq_o          (bus.irq)
   );
 
@@ -274,6 +272,12 @@ module tb_top
     rx_entry = null;
   endfunction
 
+  // reset and clock edges for the model's windows of register access
+  always @(bus.rst_n) if (model != null) model.access.rst_changed(bus.rst_n);
+  always @(bus.presetn) if (model != null) model.access.presetn_changed(bus.presetn);
+  always @(posedge bus.clk) if (model != null) model.access.clk_edge();
+  always @(posedge bus.tck) if (model != null) model.access.tck_edge();
+
   // cycle watchdog
   always @(posedge bus.clk) begin
     cycle++;
@@ -309,8 +313,8 @@ module tb_top
     in_valid = 1'b0;
     in_data = '0;
     out_ready = 1'b0;
-    tms = 1'b0;
-    tdi = 1'b0;
+    bus.tms = 1'b1;
+    bus.tdi = 1'b0;
     bus.in_mark = '0;
     start = 1'b0;
     cycle = 0;
@@ -323,6 +327,8 @@ module tb_top
     end
     default_knobs();
     model = new(NumCores);
+    model.access.clk_period = 2 * ClkHalf;
+    model.access.pclk_period = 2 * PclkHalf;
 
     // power-up reset asserts before the first clock edge
     #0.2;
