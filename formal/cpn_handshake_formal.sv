@@ -1,5 +1,6 @@
-// The acknowledge is left free, so the rules below hold for any far side.
-// The timeout setting is held only while a phase waits, as a register would.
+// The acknowledge and allow are left free, so the rules below hold for any far
+// side. The timeout setting is held only while a phase waits, as a register
+// would.
 module cpn_handshake_formal
   import cpn_pkg::*;
 #(
@@ -16,6 +17,7 @@ module cpn_handshake_formal
 );
 
   localparam int unsigned PhaseW = TimeoutW + 1;
+  localparam int unsigned FillW = $clog2(SyncStages + 1);
 
   logic req;
   logic req_state;
@@ -38,9 +40,38 @@ module cpn_handshake_formal
       .timeout_o  (timeout)
   );
 
+  // The far side's ack as the block should see it, delayed by the
+  // synchronizer depth and never reset.
+  logic [SyncStages-1:0] ack_delay_q;
+  logic                  ack_seen;
+
+  always @(posedge clk_i) begin
+    ack_delay_q <= {ack_delay_q[SyncStages-2:0], ack_i};
+  end
+
+  assign ack_seen = ack_delay_q[SyncStages-1];
+
+  // cycles since the end of reset, saturating at the synchronizer depth
+  logic [FillW-1:0] fill_q;
+  logic             filled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+    end else if (!filled) begin
+      fill_q <= fill_q + 1'b1;
+    end
+  end
+
+  assign filled = (fill_q == FillW'(SyncStages));
+
+  // A wait is outstanding while the request differs from the ack the block
+  // should see. It is timed once the synchronizer has refilled.
+  logic outstanding;
   logic waiting;
 
-  assign waiting = req_state ^ ack;
+  assign outstanding = req_state ^ ack_seen;
+  assign waiting = filled & outstanding;
 
   // cycles spent in this phase before the current one, saturating
   logic [PhaseW-1:0] phase_q;
@@ -59,12 +90,12 @@ module cpn_handshake_formal
   logic                started_q;
   logic                live_q;
   logic                live_2q;
+  logic                port_live_q;
   logic                waiting_q;
   logic                req_q;
   logic                req_state_q;
   logic                ack_q;
   logic                allow_q;
-  logic                allow_2q;
   logic [TimeoutW-1:0] timeout_setting_q;
 
   initial started_q = 1'b0;
@@ -73,23 +104,25 @@ module cpn_handshake_formal
     started_q <= 1'b1;
     live_q <= rst_ni & port_rst_ni;
     live_2q <= live_q;
+    port_live_q <= port_rst_ni;
     waiting_q <= waiting;
     req_q <= req;
     req_state_q <= req_state;
     ack_q <= ack;
     allow_q <= allow_i;
-    allow_2q <= allow_q;
     timeout_setting_q <= timeout_i;
   end
 
   logic checked;
   logic held;
+  logic port_rise_checked;
   logic port_held;
   logic timed;
 
   assign checked = rst_ni & port_rst_ni & started_q;
   assign held = checked & live_q;
-  assign port_held = held & live_2q & allow_q & allow_2q;
+  assign port_rise_checked = port_rst_ni & port_live_q & started_q;
+  assign port_held = held & live_2q;
   assign timed = rst_ni & started_q;
 
 `ifdef FORMAL
@@ -107,19 +140,24 @@ module cpn_handshake_formal
   always_comb begin
 `ifdef RULES
     if (held) begin
-      assert (!(!req_state_q && req_state) || !ack_q);
+      assert (!(!req_state_q && req_state) || (!ack_q && allow_q));
       assert (!(req_state_q && !req_state) || ack_q);
       assert (!req || req_state);
-      assert (!allow_q || req == req_state);
+    end
+    if (port_rise_checked) begin
+      assert (!(!req_q && req) || (!ack_q && allow_q));
     end
     if (port_held) begin
-      assert (!(!req_q && req) || !ack_q);
       assert (!(req_q && !req) || ack_q);
     end
 `else
     if (timed) begin
+      assert (!timeout || outstanding);
       assert (!waiting || timeout == (phase_q == PhaseW'(timeout_i)));
       assert (waiting || !timeout);
+      assert (!filled || ack == ack_seen);
+      assert (filled || ack);
+      assert (PhaseW'(u_handshake.fill_q) == PhaseW'(fill_q));
       assert (!waiting || PhaseW'(u_handshake.wait_count_q) == phase_q || u_handshake.expired_q);
       assert (!(waiting && u_handshake.expired_q) || phase_q > PhaseW'(timeout_i));
       assert (!waiting || u_handshake.expired_q || u_handshake.wait_count_q <= timeout_i);
@@ -131,17 +169,17 @@ module cpn_handshake_formal
   HsTimeoutHeldEnv: assume property (@(posedge clk_i) disable iff (!rst_ni)
     waiting ##1 waiting |-> $stable(timeout_i));
   HsStateNoRiseOnAckSva: assert property (@(posedge clk_i) disable iff (!(rst_ni && port_rst_ni))
-    $rose(req_state) |-> !$past(ack));
+    $rose(req_state) |-> !$past(ack) && $past(allow_i));
   HsStateNoFallBeforeAckSva: assert property (@(posedge clk_i) disable iff (!(rst_ni && port_rst_ni))
     $fell(req_state) |-> $past(ack));
   HsPortFromStateSva: assert property (@(posedge clk_i) disable iff (!(rst_ni && port_rst_ni))
-    req |-> req_state);
-  HsPortFollowsSva: assert property (@(posedge clk_i) disable iff (!(rst_ni && port_rst_ni))
-    allow_i |=> req == req_state);
-  HsPortNoRiseOnAckSva: assert property (@(posedge clk_i) disable iff (!(rst_ni && port_rst_ni))
-    allow_i ##1 allow_i ##1 $rose(req) |-> !$past(ack));
+    live_q && req |-> req_state);
+  HsPortNoRiseOnAckSva: assert property (@(posedge clk_i) disable iff (!port_rst_ni)
+    $rose(req) |-> !$past(ack) && $past(allow_i));
   HsPortNoFallBeforeAckSva: assert property (@(posedge clk_i) disable iff (!(rst_ni && port_rst_ni))
-    allow_i ##1 allow_i ##1 $fell(req) |-> $past(ack));
+    live_2q && $fell(req) |-> $past(ack));
+  HsNoTimeoutIdleSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    timeout |-> outstanding);
   HsTimeoutOnTimeSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
     waiting |-> timeout == (phase_q == PhaseW'(timeout_i)));
   HsTimeoutWaitingSva: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,6 +14,7 @@ module cpn_handshake_formal_tb;
 
   int unsigned requests;
   int unsigned timeouts;
+  int unsigned glitches;
 
   cpn_handshake_formal u_harness (
       .clk_i      (clk),
@@ -37,6 +38,7 @@ module cpn_handshake_formal_tb;
     ack = 1'b0;
     requests = 0;
     timeouts = 0;
+    glitches = 0;
     repeat (3) @(posedge clk);
     #1 port_rst_n = 1'b1;
     rst_n = 1'b1;
@@ -46,14 +48,17 @@ module cpn_handshake_formal_tb;
       if (rst_n && port_rst_n) begin
         requests += !u_harness.req_q && u_harness.req;
         timeouts += u_harness.timeout;
+        glitches += u_harness.req && u_harness.ack && !allow;
       end
       #1;
-      // each reset alone in mid-traffic, then a request in the first cycle after it
-      if (cycle % 4000 == 3999) begin
-        if (cycle % 8000 == 7999) begin
+      // each reset alone in mid-traffic, then a request in the first cycle after
+      // it, with timeouts below the synchronizer depth now and then
+      if (cycle % 1000 == 999) begin
+        if (cycle % 2000 == 1999) begin
           port_rst_n = 1'b0;
         end else begin
           rst_n = 1'b0;
+          timeout_setting = TimeoutW'(cycle / 2000 % 3);
         end
         @(posedge clk);
         #1 rst_n = 1'b1;
@@ -62,10 +67,8 @@ module cpn_handshake_formal_tb;
         continue;
       end
       want = ($urandom_range(7) == 0) ? ~want : want;
-      // the port gate moves only between requests, as the check inside the block expects
-      if (!u_harness.req_state) begin
-        allow = ($urandom_range(15) != 0);
-      end
+      // allow drops for a cycle or two at any time, raised requests included
+      allow = allow ? ($urandom_range(7) != 0) : ($urandom_range(1) == 0);
       // a far side that mostly follows the request, sometimes late or wrong
       ack = ($urandom_range(9) == 0) ? ~ack : ($urandom_range(3) == 0 ? u_harness.req : ack);
       if (!u_harness.waiting) begin
@@ -73,11 +76,12 @@ module cpn_handshake_formal_tb;
       end
     end
 
-    if (requests == 0 || timeouts == 0) begin
-      $display("TEST cpn_handshake_formal FAIL too little traffic: %0d requests, %0d timeouts", requests,
-               timeouts);
+    if (requests == 0 || timeouts == 0 || glitches == 0) begin
+      $display("TEST cpn_handshake_formal FAIL too little traffic: %0d requests, %0d timeouts, %0d allow drops under an acked request",
+               requests, timeouts, glitches);
     end else begin
-      $display("TEST cpn_handshake_formal PASS %0d requests, %0d timeouts", requests, timeouts);
+      $display("TEST cpn_handshake_formal PASS %0d requests, %0d timeouts, %0d allow drops under an acked request",
+               requests, timeouts, glitches);
     end
     $finish;
   end

@@ -21,10 +21,14 @@ module cpn_handshake
     output logic timeout_o
 );
 
+  localparam int unsigned FillW = $clog2(SyncStages + 1);
+
   logic                ack_sync;
   logic                req_q;
   logic                req_d;
   logic                port_req_q;
+  logic [   FillW-1:0] fill_q;
+  logic                filled;
   logic                waiting;
   logic [TimeoutW-1:0] wait_count_q;
   logic                expired_q;
@@ -45,7 +49,7 @@ module cpn_handshake
   // four-phase rules
   always_comb begin
     req_d = req_q;
-    if (want_i && !req_q && !ack_sync) begin
+    if (want_i && allow_i && !req_q && !ack_sync) begin
       req_d = 1'b1;
     end else if (!want_i && req_q && ack_sync) begin
       req_d = 1'b0;
@@ -65,16 +69,31 @@ module cpn_handshake
   // asserted and drops on port_rst_ni, which the top asserts two edges later,
   // so the tile sees scan enable fall a cycle before its requests. Both resets
   // change on clock edges only, so rst_ni serves as a load enable here.
+  // Allow gates only the rise of req_q, never the port, so a request once
+  // raised stays up until its ack. After a port reset alone the port stays
+  // low until req_q rises again, so it never rises on an old ack.
   always_ff @(posedge clk_i or negedge port_rst_ni) begin
     if (!port_rst_ni) begin
       port_req_q <= 1'b0;
     end else if (rst_ni) begin
-      port_req_q <= req_d & allow_i;
+      port_req_q <= req_d & (port_req_q | ~req_q);
     end
   end
 
+  // The timer starts once the synchronizer has refilled after reset, because
+  // until then the ack reads high whatever the far side does.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+    end else if (!filled) begin
+      fill_q <= fill_q + 1'b1;
+    end
+  end
+
+  assign filled = (fill_q == FillW'(SyncStages));
+
   // phase timer
-  assign waiting = req_q ^ ack_sync;
+  assign waiting = filled & (req_q ^ ack_sync);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,8 +117,9 @@ module cpn_handshake
   assign req_q_o = req_q;
   assign ack_o = ack_sync;
 
-  `CPN_ASSERT(HsNoRiseOnAck, $rose(port_req_q) |-> !$past(ack_sync), clk_i, rst_ni && port_rst_ni)
-  `CPN_ASSERT(HsNoFallBeforeAck, $fell(port_req_q) && $past(allow_i) |-> $past(ack_sync), clk_i,
+  `CPN_ASSERT(HsNoRiseOnAck, $rose(port_req_q) |-> !$past(ack_sync) && $past(allow_i), clk_i,
+              port_rst_ni)
+  `CPN_ASSERT(HsNoFallBeforeAck, $fell(port_req_q) && $past(rst_ni) |-> $past(ack_sync), clk_i,
               rst_ni && port_rst_ni)
   `CPN_ASSERT(HsTimerBound, waiting && !expired_q |-> wait_count_q <= timeout_i, clk_i, rst_ni)
   `CPN_ASSERT(HsTimeoutOnce, timeout_o |=> !timeout_o, clk_i, rst_ni)
