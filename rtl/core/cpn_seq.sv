@@ -316,7 +316,7 @@ module cpn_seq
       if (capture_req_q) begin
         capture_req_q <= !(capture_done_i || capture_err_i);
       end else begin
-        capture_req_q <= (state_q == StFall) && (wait_q == '0);
+        capture_req_q <= (state_q == StFall) && (state_d == StCapture);
       end
     end
   end

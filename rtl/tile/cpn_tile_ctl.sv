@@ -39,6 +39,7 @@ module cpn_tile_ctl
 
   localparam int unsigned SyncStages = 2;
   localparam int unsigned StartW = $clog2(SyncStages + 1);
+  localparam int unsigned MinTimeout = SyncStages;
 
   typedef enum logic [3:0] {
     StStart     = 4'd0,
@@ -108,6 +109,7 @@ module cpn_tile_ctl
 
   logic                     capture_taken_q;
   logic                     capture_answered_q;
+  logic                     occ_stuck_q;
   logic                     occ_raise;
   logic                     capture_done;
   logic                     capture_err;
@@ -168,7 +170,7 @@ module cpn_tile_ctl
       .timeout_o  (reset_timeout)
   );
 
-  // the live isolation ack gates the OCC request at its port register
+  // the live isolation ack gates the rise of the OCC request
   cpn_handshake #(
       .SyncStages(SyncStages)
   ) u_occ (
@@ -393,10 +395,14 @@ module cpn_tile_ctl
   assign occ_want = occ_raise | (occ_req & ~occ_ack);
 
   assign capture_done = occ_up & capture_taken_q & ~capture_answered_q & capture_req_i;
-  // A capture asked for without the permit, as after this controller's own
-  // reset, is answered with an error at once so the slice does not wait.
-  assign capture_err = (occ_timeout | (~permit & ~capture_taken_q)) & ~capture_answered_q &
-                       capture_req_i;
+  // A capture that cannot start is answered with an error at once, so the
+  // slice never waits on a lost tile. That is a capture without the permit (as
+  // after this controller's own reset), one while the isolation ack is low
+  // under the permit, and one while an OCC handshake that timed out has not
+  // yet returned to idle.
+  assign capture_err = (occ_timeout | (~capture_taken_q & (~(permit & iso_ack) |
+                                                           (occ_stuck_q & ~occ_down)))) &
+                       ~capture_answered_q & capture_req_i;
 
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
@@ -412,6 +418,16 @@ module cpn_tile_ctl
       if (capture_done || capture_err) begin
         capture_answered_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      occ_stuck_q <= 1'b0;
+    end else if (occ_down) begin
+      occ_stuck_q <= 1'b0;
+    end else if (occ_timeout) begin
+      occ_stuck_q <= 1'b1;
     end
   end
 
@@ -444,14 +460,15 @@ module cpn_tile_ctl
   assign err_o = err_q;
 
   // checks
-  `CPN_ASSERT(TcPermitIsolated, permit |-> iso_up && drain_up, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcPermitIsolated, $rose(permit) |-> $past(iso_up && drain_up), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcAllowNeedsGrant, scan_allow_o |-> grant_o, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcAllowNeedsIsoAck, scan_allow_o |-> $past(iso_ack), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcGrantOrRefuse, !(grant_o && refuse_o), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcOccRiseNeedsPermit, $rose(occ_req) |-> $past(permit), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcOccPortNeedsIsolation, occ_req_o |-> iso_req_o, clk_i, rst_sync_ni && rst_ni)
   `CPN_ASSERT(TcOccDropsAtAck, occ_up |=> !occ_req, clk_i, rst_sync_ni)
-  `CPN_ASSERT(TcIsoHeldWhileScan, $fell(iso_req) |-> !scan_allow_o && !scan_active_i && occ_down,
+  `CPN_ASSERT(TcIsoHeldWhileScan,
+              $fell(iso_req) && !$past(iso_want) |-> !scan_allow_o && !scan_active_i && occ_down,
               clk_i, rst_sync_ni)
   `CPN_ASSERT(TcNoGrantWhileRefused, refused_q |-> !permit, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcDrainBounded, state_q == StDrain && drain_timeout |=> state_q != StDrain, clk_i,
@@ -459,8 +476,18 @@ module cpn_tile_ctl
   `CPN_ASSERT(TcIsolateBounded, state_q == StIsolate && iso_timeout |=> state_q != StIsolate,
               clk_i, rst_sync_ni)
   `CPN_ASSERT(TcQuiesceTimerBound, quiesce_count_q <= reset_timeout_i, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcTimeoutLegal, drain_timeout_i >= TimeoutW'(MinTimeout) &&
+              iso_timeout_i >= TimeoutW'(MinTimeout) && reset_timeout_i >= TimeoutW'(MinTimeout) &&
+              occ_timeout_i >= TimeoutW'(MinTimeout), clk_i, rst_sync_ni)
   `CPN_ASSERT_KNOWN(TcStateKnown, state_q, clk_i, rst_sync_ni)
   `CPN_COVER(TcCoverRefuse, refuse_event, clk_i, rst_sync_ni)
   `CPN_COVER(TcCoverLateOcc, occ_timeout ##[1:$] occ_up, clk_i, rst_sync_ni)
+
+  // The top ties the timeouts to the package defaults, so they are checked at
+  // elaboration. A timeout below the ack synchronizer depth can never be met.
+  if (DefaultDrainTimeout < MinTimeout || DefaultIsoTimeout < MinTimeout ||
+      DefaultResetTimeout < MinTimeout || DefaultOccTimeout < MinTimeout) begin : g_short_timeout
+    $error("tile timeouts must be at least %0d cycles", MinTimeout);
+  end
 
 endmodule
