@@ -34,15 +34,6 @@ module cpn_apb_if
     ApbDone = 2'd2
   } apb_state_e;
 
-  typedef enum logic [2:0] {
-    BusStart = 3'd0,
-    BusIdle  = 3'd1,
-    BusIssue = 3'd2,
-    BusWait  = 3'd3,
-    BusAck   = 3'd4
-  } bus_state_e;
-
-  localparam int unsigned StartW = $clog2(SyncStages + 1);
   localparam int unsigned AgeLimit = SyncStages + 1;
   localparam int unsigned AgeW = $clog2(AgeLimit + 1);
 
@@ -70,15 +61,9 @@ module cpn_apb_if
   logic       [ WordW-1:0] prdata_q;
 
   // bus side
-  bus_state_e              bus_state_q;
-  bus_state_e              bus_state_d;
-  logic       [StartW-1:0] start_count_q;
-  logic                    req_sync;
-  logic                    armed_q;
-  logic                    refuse_stale;
-  logic                    ack_q;
-  logic                    busy_q;
-  reg_rsp_t                hold_rsp_q;
+  logic                    bus_ack;
+  logic                    bus_busy;
+  reg_rsp_t                bus_answer;
 
   // The request fields and the answer cross without synchronizers. Each is
   // written only while its side's handshake bit is low and is read only
@@ -94,7 +79,7 @@ module cpn_apb_if
   ) u_ack_sync (
       .clk_i (pclk_i),
       .rst_ni(presetn_i),
-      .d_i   (ack_q),
+      .d_i   (bus_ack),
       .q_o   (ack_sync)
   );
 
@@ -105,14 +90,16 @@ module cpn_apb_if
   ) u_busy_sync (
       .clk_i (pclk_i),
       .rst_ni(presetn_i),
-      .d_i   (busy_q),
+      .d_i   (bus_busy),
       .q_o   (busy_sync)
   );
 
   // bus reset capture
   // A bus reset of any length sets this flag at once, even between two pclk
-  // edges. While it is set new transfers end with an error at once. It
-  // clears only once the crossing has returned to idle.
+  // edges. While it is set new transfers end with an error at once. It clears
+  // at the first edge after the bus reset with no request up, without waiting
+  // for the status bits: an apb reset presets them, and waiting for them
+  // would stretch the error window after power-up by their refill.
   always_ff @(posedge pclk_i or negedge bus_rst_ni) begin
     if (!bus_rst_ni) begin
       bus_reset_q <= 1'b1;
@@ -135,7 +122,7 @@ module cpn_apb_if
   );
 
   assign crossing_free   = ~cross_req_q & ~ack_sync & ~busy_sync;
-  assign bus_reset_clear = bus_reset_sync & crossing_free & (apb_state_q != ApbWait);
+  assign bus_reset_clear = ~cross_req_q;
 
   // apb transfer
   always_comb begin
@@ -171,8 +158,8 @@ module cpn_apb_if
         if (ack_sync) begin
           cross_req_d = 1'b0;
           pready_d = 1'b1;
-          pslverr_d = hold_rsp_q.err;
-          prdata_d = hold_rsp_q.err ? '0 : hold_rsp_q.rdata;
+          pslverr_d = bus_answer.err;
+          prdata_d = bus_answer.err ? '0 : bus_answer.rdata;
           apb_state_d = ApbDone;
         end else if (bus_reset_sync && req_clean_q) begin
           cross_req_d = 1'b0;
@@ -243,93 +230,24 @@ module cpn_apb_if
   assign pslverr_o = pslverr_q;
 
   // bus side
-  // After a reset the request is not trusted until the synchronizer has
-  // refilled. A request that is high then may predate the reset, so it is
-  // answered with an error and not performed.
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b1)
-  ) u_req_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (cross_req_q),
-      .q_o   (req_sync)
+  cpn_cross_responder #(
+      .SyncStages(SyncStages),
+      .DropStale (1'b0)
+  ) u_responder (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cross_req_i   (cross_req_q),
+      .cross_fields_i(hold_req_q),
+      .ack_o         (bus_ack),
+      .drop_o        (),
+      .busy_o        (bus_busy),
+      .answer_o      (bus_answer),
+      .req_o         (req_o),
+      .req_valid_o   (req_valid_o),
+      .req_ready_i   (req_ready_i),
+      .rsp_i         (rsp_i),
+      .rsp_valid_i   (rsp_valid_i)
   );
-
-  assign refuse_stale = (bus_state_q == BusIdle) & req_sync & ~armed_q;
-
-  always_comb begin
-    bus_state_d = bus_state_q;
-    unique case (bus_state_q)
-      BusStart: begin
-        if (start_count_q == StartW'(SyncStages)) begin
-          bus_state_d = BusIdle;
-        end
-      end
-
-      BusIdle: begin
-        if (req_sync) begin
-          bus_state_d = armed_q ? BusIssue : BusAck;
-        end
-      end
-
-      BusIssue: begin
-        if (req_ready_i) begin
-          bus_state_d = BusWait;
-        end
-      end
-
-      BusWait: begin
-        if (rsp_valid_i) begin
-          bus_state_d = BusAck;
-        end
-      end
-
-      BusAck: begin
-        if (!req_sync) begin
-          bus_state_d = BusIdle;
-        end
-      end
-
-      default: begin
-        bus_state_d = BusStart;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bus_state_q <= BusStart;
-      start_count_q <= '0;
-      armed_q <= 1'b0;
-      ack_q <= 1'b0;
-      busy_q <= 1'b0;
-    end else begin
-      bus_state_q <= bus_state_d;
-      if (bus_state_q == BusStart) begin
-        start_count_q <= start_count_q + 1'b1;
-      end
-      if (bus_state_q != BusStart && !req_sync) begin
-        armed_q <= 1'b1;
-      end
-      ack_q  <= (bus_state_d == BusAck);
-      busy_q <= (bus_state_d != BusIdle) && (bus_state_d != BusStart);
-    end
-  end
-
-  // not reset, for the same reason as the request fields
-  always_ff @(posedge clk_i) begin
-    if (refuse_stale) begin
-      hold_rsp_q.err   <= 1'b1;
-      hold_rsp_q.rdata <= '0;
-    end else if (bus_state_q == BusWait && rsp_valid_i) begin
-      hold_rsp_q <= rsp_i;
-    end
-  end
-
-  assign req_o = hold_req_q;
-  assign req_valid_o = (bus_state_q == BusIssue);
 
   // apb checks
 `ifndef SYNTHESIS
@@ -355,14 +273,6 @@ module cpn_apb_if
   `CPN_ASSERT(ApbHoldStable, cross_req_q && $past(cross_req_q) |-> $stable(hold_req_q), pclk_i,
               presetn_i)
 
-  // bus side checks
-  `CPN_ASSERT(BusValidHold, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
-              rst_ni)
-  `CPN_ASSERT(BusRspOnlyWhenWaiting, rsp_valid_i |-> bus_state_q == BusWait, clk_i, rst_ni)
-  `CPN_ASSERT(BusAckOnAnswer, $rose(ack_q) |-> $past(rsp_valid_i || refuse_stale), clk_i, rst_ni)
-  `CPN_ASSERT(BusStaleNotIssued, refuse_stale |=> !req_valid_o, clk_i, rst_ni)
-  `CPN_ASSERT(BusRspStable, ack_q && $past(ack_q) |-> $stable(hold_rsp_q), clk_i, rst_ni)
-  `CPN_ASSERT_KNOWN(BusStateKnown, bus_state_q, clk_i, rst_ni)
   `CPN_ASSERT_KNOWN(ApbReadyKnown, pready_o, pclk_i, presetn_i)
 
 endmodule

@@ -25,16 +25,6 @@ module cpn_tap_if
     input  logic     rsp_valid_i
 );
 
-  typedef enum logic [2:0] {
-    BusStart = 3'd0,
-    BusIdle  = 3'd1,
-    BusIssue = 3'd2,
-    BusWait  = 3'd3,
-    BusAck   = 3'd4,
-    BusDrop  = 3'd5
-  } bus_state_e;
-
-  localparam int unsigned StartW = $clog2(SyncStages + 1);
   localparam int unsigned AgeLimit = SyncStages + 1;
   localparam int unsigned AgeW = $clog2(AgeLimit + 1);
 
@@ -63,16 +53,10 @@ module cpn_tap_if
   logic       [     WordW-1:0] rdata_q;
 
   // bus side
-  bus_state_e                  bus_state_q;
-  bus_state_e                  bus_state_d;
-  logic       [    StartW-1:0] start_count_q;
-  logic                        req_sync;
-  logic                        armed_q;
-  logic                        refuse_stale;
-  logic                        ack_q;
-  logic                        drop_q;
-  logic                        busy_q;
-  reg_rsp_t                    hold_rsp_q;
+  logic                        bus_ack;
+  logic                        bus_drop;
+  logic                        bus_busy;
+  reg_rsp_t                    bus_answer;
 
   // The request fields and the answer cross without synchronizers. Each is
   // written only while its side's handshake bits are low and is read only
@@ -88,7 +72,7 @@ module cpn_tap_if
   ) u_ack_sync (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
-      .d_i   (ack_q),
+      .d_i   (bus_ack),
       .q_o   (ack_sync)
   );
 
@@ -99,7 +83,7 @@ module cpn_tap_if
   ) u_drop_sync (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
-      .d_i   (drop_q),
+      .d_i   (bus_drop),
       .q_o   (drop_sync)
   );
 
@@ -112,7 +96,7 @@ module cpn_tap_if
   ) u_busy_sync (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
-      .d_i   (busy_q),
+      .d_i   (bus_busy),
       .q_o   (busy_sync)
   );
 
@@ -200,9 +184,9 @@ module cpn_tap_if
       end
       if (access_end) begin
         done_count_q <= done_count_q + 1'b1;
-        error_q      <= end_answered & hold_rsp_q.err;
+        error_q      <= end_answered & bus_answer.err;
         dropped_q    <= ~end_answered;
-        rdata_q      <= (end_answered && !hold_rsp_q.err) ? hold_rsp_q.rdata : '0;
+        rdata_q      <= (end_answered && !bus_answer.err) ? bus_answer.rdata : '0;
       end
     end
   end
@@ -227,92 +211,24 @@ module cpn_tap_if
   end
 
   // bus side
-  // After a reset the request is not trusted until the synchronizer has
-  // refilled. A request that is high then may predate the reset, so it is
-  // refused and not performed.
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b1)
-  ) u_req_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (cross_req_q),
-      .q_o   (req_sync)
+  cpn_cross_responder #(
+      .SyncStages(SyncStages),
+      .DropStale (1'b1)
+  ) u_responder (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cross_req_i   (cross_req_q),
+      .cross_fields_i(hold_req_q),
+      .ack_o         (bus_ack),
+      .drop_o        (bus_drop),
+      .busy_o        (bus_busy),
+      .answer_o      (bus_answer),
+      .req_o         (req_o),
+      .req_valid_o   (req_valid_o),
+      .req_ready_i   (req_ready_i),
+      .rsp_i         (rsp_i),
+      .rsp_valid_i   (rsp_valid_i)
   );
-
-  assign refuse_stale = (bus_state_q == BusIdle) & req_sync & ~armed_q;
-
-  always_comb begin
-    bus_state_d = bus_state_q;
-    unique case (bus_state_q)
-      BusStart: begin
-        if (start_count_q == StartW'(SyncStages)) begin
-          bus_state_d = BusIdle;
-        end
-      end
-
-      BusIdle: begin
-        if (req_sync) begin
-          bus_state_d = armed_q ? BusIssue : BusDrop;
-        end
-      end
-
-      BusIssue: begin
-        if (req_ready_i) begin
-          bus_state_d = BusWait;
-        end
-      end
-
-      BusWait: begin
-        if (rsp_valid_i) begin
-          bus_state_d = BusAck;
-        end
-      end
-
-      BusAck, BusDrop: begin
-        if (!req_sync) begin
-          bus_state_d = BusIdle;
-        end
-      end
-
-      default: begin
-        bus_state_d = BusStart;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bus_state_q   <= BusStart;
-      start_count_q <= '0;
-      armed_q       <= 1'b0;
-      ack_q         <= 1'b0;
-      drop_q        <= 1'b0;
-      busy_q        <= 1'b0;
-    end else begin
-      bus_state_q <= bus_state_d;
-      if (bus_state_q == BusStart) begin
-        start_count_q <= start_count_q + 1'b1;
-      end
-      if (bus_state_q != BusStart && !req_sync) begin
-        armed_q <= 1'b1;
-      end
-      ack_q  <= (bus_state_d == BusAck);
-      drop_q <= (bus_state_d == BusDrop);
-      busy_q <= (bus_state_d != BusIdle) && (bus_state_d != BusStart);
-    end
-  end
-
-  // not reset, for the same reason as the request fields
-  always_ff @(posedge clk_i) begin
-    if (bus_state_q == BusWait && rsp_valid_i) begin
-      hold_rsp_q <= rsp_i;
-    end
-  end
-
-  assign req_o = hold_req_q;
-  assign req_valid_o = (bus_state_q == BusIssue);
 
   // tap side checks
   `CPN_ASSERT(TapReqRiseWhenFree, $rose(cross_req_q) |-> $past(crossing_free && !bus_reset_sync),
@@ -329,17 +245,6 @@ module cpn_tap_if
   `CPN_ASSERT(TapResetFlagNoStart, bus_reset_sync |-> !start, tck_i, trst_ni)
   `CPN_ASSERT(TapFlagHeldWhileBusy, bus_reset_q && !crossing_free |=> bus_reset_q, tck_i, trst_ni)
 
-  // bus side checks
-  `CPN_ASSERT(BusValidHold, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
-              rst_ni)
-  `CPN_ASSERT(BusRspOnlyWhenWaiting, rsp_valid_i |-> bus_state_q == BusWait, clk_i, rst_ni)
-  `CPN_ASSERT(BusAckOnAnswer, $rose(ack_q) |-> $past(rsp_valid_i), clk_i, rst_ni)
-  `CPN_ASSERT(BusDropOnStale, $rose(drop_q) |-> $past(refuse_stale), clk_i, rst_ni)
-  `CPN_ASSERT(BusAckDropExclusive, !(ack_q && drop_q), clk_i, rst_ni)
-  `CPN_ASSERT(BusStaleNotIssued, refuse_stale |=> !req_valid_o, clk_i, rst_ni)
-  `CPN_ASSERT(BusRspStable, ack_q && $past(ack_q) |-> $stable(hold_rsp_q), clk_i, rst_ni)
-  `CPN_ASSERT(BusIssueArmed, req_valid_o |-> armed_q, clk_i, rst_ni)
-  `CPN_ASSERT_KNOWN(BusStateKnown, bus_state_q, clk_i, rst_ni)
   `CPN_ASSERT_KNOWN(TapReqKnown, cross_req_q, tck_i, trst_ni)
 
 endmodule
