@@ -36,7 +36,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A stale ack grants the permit to a tile that is being released. ``tile_ctl_rst_ni`` pulses alone during a test, and after reset the controller raises drain and isolation again, finds both synchronized acks still high, and grants the permit to a tile that is being reconnected without a tile reset. A late ack after a timeout does the same.
      - Serious
      - A request is never raised while its ack is high and never dropped before its ack arrives, so a timeout flags the error and waits. After its reset the controller waits for every ack to fall before it takes a test, and the permit is ANDed with the live isolation ack. A tile reset is not requested then, because the requests already dropped with the reset and the tile is reconnecting, and the tiles' own resets come with the tile-control reset.
-     - ``reset_tile_ctl``, ``tile_ctl_reset_mid_test``, ``late_acks``, ``join_drain_timeout``
+     - ``reset_tile_ctl``, ``tile_ctl_reset_mid_test``, ``late_acks``, ``join_drain_timeout``, and the formal proofs ``cpn_handshake_rules`` and ``cpn_tile_ctl_rules``
    * - S6
      - A register launch replaces the tester's pending layout without a flag. The tester sends CONFIG for epoch E2, software launches its own layout with epoch E2 behind it, and DATA for E2 is unpacked with the software layout.
      - Serious

@@ -62,12 +62,22 @@ Proofs
      - ``SyncStages`` = 2
      - abc pdr
      - full
-     - 0.8 s
+     - 1.1 s
    * - ``cpn_handshake_timer``
      - ``SyncStages`` = 2, 16-bit timeout
      - smtbmc yices
      - full, 4-induction
-     - 0.9 s
+     - 1.8 s
+   * - ``cpn_tile_ctl_rules``
+     - one controller and sequencer, timeouts 2 to 5
+     - abc pdr
+     - full
+     - 4.0 s
+   * - ``cpn_tile_ctl_progress``
+     - one controller and sequencer, timeouts 2 to 5
+     - abc pdr
+     - full
+     - 28.2 s
 
 The times were measured by ``make formal`` on one run.
 
@@ -144,10 +154,12 @@ All four inputs are free.
 Handshake
 ---------
 
-The acknowledge input is free in every cycle, so the rules hold whatever the
-far side does. Both resets are free and independent after the first cycle.
-The timeout setting is assumed to stay unchanged while a phase waits, as it
-does when it comes from a register.
+The acknowledge and ``allow_i`` are free in every cycle, so the rules hold
+whatever the far side and the gate do. Both resets are free and independent
+after the first cycle. The timeout setting is assumed to stay unchanged while a
+phase waits, as it does when it comes from a register. The harness keeps its
+own copy of the acknowledge, delayed by ``SyncStages`` cycles and never reset,
+and a wait is outstanding while the request state differs from that copy.
 
 .. list-table:: Handshake properties
    :header-rows: 1
@@ -155,46 +167,100 @@ does when it comes from a register.
    * - Property
      - Statement
    * - no rise on ack
-     - the request state rises only after a cycle with the synchronized ack
-       low
+     - the request state rises only after a cycle with the synchronized ack low
+       and ``allow_i`` high
    * - no fall before ack
      - the request state falls only after a cycle with the synchronized ack
        high
    * - port copy
-     - ``req_o`` is high only while the request state is high, and equals it
-       in every cycle after one with ``allow_i`` high
+     - ``req_o`` is high only while the request state is high, except in the
+       first cycle after a reset
    * - port rules
-     - the two rules above also hold for ``req_o`` when ``allow_i`` was high
-       in the two previous cycles
+     - ``req_o`` rises only after a cycle with the synchronized ack low and
+       ``allow_i`` high, except in the first cycle after a port reset, and
+       falls only after a cycle with the ack high, except within two cycles
+       after either reset
+   * - no idle timeout
+     - ``timeout_o`` is high only while a wait is outstanding, for every
+       timeout setting, the first cycles after a reset included
    * - timeout bound
-     - in a waiting phase ``timeout_o`` is high exactly in the cycle after
-       ``timeout_i`` waiting cycles, so it fires once per phase and never early
-       or late, and it is low outside a waiting phase
+     - once the synchronizer has refilled after reset, ``timeout_o`` is high in
+       a waiting phase exactly in the cycle after ``timeout_i`` waiting cycles,
+       so it fires once per phase and never early or late, and it is low
+       outside a waiting phase
 
-The timer proof adds three helper assertions on the internal counter and the
-expired flag, which make the property inductive at depth 4.
+The timer proof adds helper assertions on the internal counters, the expired
+flag and the synchronizer output, which make the properties inductive at
+depth 4.
+
+Tile controller
+---------------
+
+The tile controller is proved together with the sequencer, wired as in the
+core slice. Two free reset inputs pass the same reset synchronizers as at the
+top level, so the sequencer runs on the bus reset, and the controller's port
+reset follows its own reset by two edges. Every acknowledge, the test request,
+the abort input and the sequencer's words are free, and the isolation
+acknowledge, which gates the OCC request, is therefore unconstrained. The
+settle time and the four timeouts are held constant, and the timeouts are
+limited to 2 to 5 cycles. As in the handshake proof, the harness compares each
+request with its own copy of the acknowledge, delayed by two cycles and never
+reset.
+
+.. list-table:: Tile controller properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - scan under isolation
+     - the sequencer's scan enable and shift are high only while
+       ``iso_req_o`` is high, and ``iso_req_o`` is still high in the cycle after
+       scan enable was high
+   * - OCC under isolation
+     - ``occ_req_o`` is high only while ``iso_req_o`` is high, and rises only
+       after a cycle with the isolation ack high
+   * - handshake rules
+     - each of the four request ports rises only after a cycle with its ack
+       low, and falls only after a cycle with its ack high unless the port
+       reset is asserted
+   * - capture state
+     - outside a bus reset, the sequencer's capture request is high exactly
+       while the sequencer is in its capture state
+   * - waits end
+     - a handshake wait that has lasted more than its timeout has seen its
+       timeout pulse, and a timeout pulse comes only during a wait
+   * - capture answered
+     - outside a reset of the controller, a capture request stays high for at
+       most ``2T + 3`` cycles, where ``T`` is the OCC timeout
+
+The first four properties form the ``rules`` task and the last two the
+``progress`` task.
 
 Not proved
 ----------
 
-- The port rules for ``req_o`` without the condition on ``allow_i``. When
-  ``allow_i`` falls and rises again while the request state stays high and the
-  synchronized ack is high, ``req_o`` rises while the ack is high, and the
-  block's own check ``HsNoRiseOnAck`` fires. The simulation testbench
-  therefore changes ``allow_i`` only while the request state is low.
-- The timer after reset. The synchronizer resets to an ack of 1, so the timer
-  sees a waiting phase for ``SyncStages`` cycles after reset. The timeout
-  bound above holds there too, but a setting below ``SyncStages`` pulses
-  ``timeout_o`` once after every reset.
+- Tile controller timeouts above 5 cycles and a settle time that changes
+  during a test.
+- That every timeout raises an error event. A timeout of a handshake that the
+  controller is not waiting on in its current step is not reported.
 - Larger sizes, other word types and other ``SyncStages`` values.
 - Progress of the FIFO and skid buffer beyond the flags: that a stored word
   leaves once the sink is ready follows from the valid flag but is not stated
   as a liveness property.
-- The blocks in context. No proof covers the core slice, the tile controller
-  or the stage boundaries around these blocks.
+- The blocks in context. No proof covers the core slice or the stage
+  boundaries around these blocks, and the tile controller is proved only with
+  the sequencer.
 
 Each proof was shown to fail on a copy of its block with one planted fault:
 a read pointer that stops on a simultaneous write (FIFO), a spare word not
 moved to the output (skid buffer), a ready that follows the sink (skid buffer),
 LBIST first on a tie (owner arbiter), a request that falls before the ack
-(handshake rules) and a timeout one cycle late (handshake timer).
+(handshake rules), a timeout one cycle late (handshake timer), a request port
+gated by ``allow_i`` and a timer that runs while the synchronizer refills
+(handshake rules and timer), an isolation request dropped at the start of
+Quiesce (tile controller rules), and a capture that waits while the isolation
+ack is low or while a timed-out OCC handshake has not returned (tile
+controller progress). The tile controller proof also found that the sequencer
+raised its capture request while an abort in the last settle cycle sent it to
+its error state. The sequencer now raises it only as it enters the capture
+state.

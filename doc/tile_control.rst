@@ -76,12 +76,18 @@ The drain, isolation, tile reset and OCC handshakes are four-phase: the
 request rises, the acknowledge rises, the request falls, the acknowledge falls.
 Each acknowledge passes a two-stage synchronizer, and the far side is expected
 to synchronize the request. The controller keeps three rules on every
-handshake:
+handshake, whatever the acknowledges do:
 
-* a request is never raised while its synchronized acknowledge is high;
-* a request is never dropped before its acknowledge has arrived, even after a
-  timeout;
+* a request rises only after a cycle in which its synchronized acknowledge was
+  low;
+* a request falls only after a cycle in which its synchronized acknowledge was
+  high, even after a timeout, unless the tile-control reset drops it;
 * every request port comes straight from a flop.
+
+The OCC request also needs the synchronized isolation acknowledge high in the
+cycle before it rises. That condition gates only the rise. Once raised, the
+OCC request stays up until its own acknowledge arrives, even if the isolation
+acknowledge falls and rises again meanwhile.
 
 A wait starts in the first cycle in which the synchronized acknowledge differs
 from the request, and that includes waiting for an acknowledge left high to
@@ -89,6 +95,17 @@ fall before a request may rise. A wait with timeout ``N`` times out in its
 ``N + 1``-th cycle, and the error event follows one cycle later. The timeout
 is reported once per wait. The request then stays as it is, and the handshake
 completes normally if the acknowledge comes later.
+
+After a reset of the controller the synchronizers read high until they have
+refilled, two cycles after the reset ends. No wait is timed before that, so a
+timeout never fires while no handshake is outstanding.
+
+Every timeout must be at least 2 cycles, the depth of the acknowledge
+synchronizer, because a shorter one would expire before any acknowledge could
+be seen. The timeouts are constants of the shared package that the top level
+ties to the controller, and the controller stops elaboration with an error if
+one of them is smaller. In simulation an assertion also checks the values on
+the timeout ports.
 
 Test sequence
 -------------
@@ -149,11 +166,25 @@ error, and a later acknowledge then drops the request with no second answer.
 A capture request that the slice withdraws (because of a bus reset) gets no
 answer.
 
-The OCC request is raised only under the permit. Once raised it is held until
-its acknowledge arrives, even if the permit is withdrawn meanwhile, because
-the clock controller may already be pulsing the tile. The Quiesce step waits
-for it. The port register of ``occ_req_o`` is also gated by the synchronized
-isolation acknowledge.
+The OCC request is raised only under the permit and with the synchronized
+isolation acknowledge high. Once raised it is held until its acknowledge
+arrives, even if the permit is withdrawn or the isolation acknowledge falls
+meanwhile, because the clock controller may already be pulsing the tile. The
+Quiesce step waits for it.
+
+A capture request that cannot start is answered with ``capture_err_o`` at
+once, one cycle after the request. That happens without the permit, while the
+synchronized isolation acknowledge is low under the permit, and while an OCC
+handshake that has timed out has not yet returned to idle. A capture request is
+therefore answered no later than ``2T + 2`` cycles after the cycle in which
+it rises, where ``T`` is the OCC timeout, unless the controller is reset
+meanwhile.
+
+The isolation acknowledge should stay high for as long as the permit is
+granted. If it falls, ``scan_allow_o`` falls in the cycle after the
+synchronized acknowledge and stays low until it returns, so scan enable and shift are held off, and a capture asked
+for in that time gets an error. The controller keeps the isolation request up
+and does not end the test. A capture already raised completes as usual.
 
 Timeouts and errors
 -------------------
