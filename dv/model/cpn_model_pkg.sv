@@ -607,43 +607,49 @@ package cpn_model_pkg;
     AccessServed
   } access_outcome_e;
 
+  localparam realtime EdgeMargin = 0.005;
+
+  // Windows of register access near a bus reset, counted in edges of each port's clock from
+  // the clk_i edges at which the bus domain enters and leaves reset. An edge that comes
+  // within EdgeMargin after the event it is counted from may be taken or passed over, so
+  // both readings are computed and an outcome they disagree on is left open.
   class access_model;
     realtime clk_period;
     realtime pclk_period;
+    realtime tck_period;
 
-    // rst_ni as the bus domain takes it: the domain is surely in reset from the third
-    // edge low and has surely left it at the second edge high
-    realtime bus_fall_at;
-    realtime bus_enter_at;
-    realtime bus_rise_at;
-    realtime bus_leave_at;
-    int unsigned low_edges;
-    int unsigned high_edges;
+    // rst_ni, and the clk_i edges at which the domain enters and leaves reset
     bit bus_low;
+    realtime bus_fall_at;
+    realtime bus_rise_at;
+    realtime bus_enter_at;
+    realtime bus_leave_at;
+    int unsigned edges_after_fall;
+    int unsigned edges_after_rise;
+    bit bus_taken;
 
-    // an apb transfer that waited across the end of a reset keeps the crossing busy
-    realtime apb_busy_until;
+    // port clock edges since shortly before the last fall of rst_ni
+    realtime pclk_edges[$];
+    realtime tck_edges[$];
+
+    // an apb transfer with its request up after the domain left reset
+    realtime apb_busy_end;
     realtime apb_rise_at;
-
-    // tck edges since the domain entered reset and since it left it
-    int unsigned tck_edges_in_reset;
-    realtime tap_drop_from;
-    realtime tck_after_leave[$];
 
     function new();
       clk_period = 2.5;
       pclk_period = 7.3;
-      bus_fall_at = -1;
-      bus_enter_at = -1;
-      bus_rise_at = -1;
-      bus_leave_at = -1;
-      low_edges = 0;
-      high_edges = 0;
+      tck_period = 20;
       bus_low = 1'b0;
-      apb_busy_until = -1;
+      bus_fall_at = -1;
+      bus_rise_at = -1;
+      bus_enter_at = -1;
+      bus_leave_at = -1;
+      edges_after_fall = 0;
+      edges_after_rise = 0;
+      bus_taken = 1'b0;
+      apb_busy_end = -1;
       apb_rise_at = -1;
-      tck_edges_in_reset = 0;
-      tap_drop_from = -1;
     endfunction
 
     // port events
@@ -652,28 +658,36 @@ package cpn_model_pkg;
       if (level === 1'b0 && !bus_low) begin
         bus_low = 1'b1;
         bus_fall_at = $realtime;
-        bus_enter_at = -1;
         bus_rise_at = -1;
+        bus_enter_at = -1;
         bus_leave_at = -1;
-        low_edges = 0;
-        apb_busy_until = -1;
-        tck_edges_in_reset = 0;
-        tap_drop_from = -1;
-        tck_after_leave.delete();
+        edges_after_fall = 0;
+        edges_after_rise = 0;
+        bus_taken = 1'b0;
+        apb_busy_end = -1;
+        while (pclk_edges.size() > 8) void'(pclk_edges.pop_front());
+        while (tck_edges.size() > 8) void'(tck_edges.pop_front());
       end else if (level === 1'b1 && bus_low) begin
         bus_low = 1'b0;
         bus_rise_at = $realtime;
-        high_edges = 0;
+        edges_after_rise = 0;
       end
     endfunction
 
     function void clk_edge();
-      if (bus_low) begin
-        low_edges++;
-        if (low_edges == 3) bus_enter_at = $realtime;
-      end else if (bus_rise_at >= 0 && bus_leave_at < 0) begin
-        high_edges++;
-        if (high_edges == 2) bus_leave_at = $realtime;
+      if (bus_fall_at < 0) return;
+      if (edges_after_fall < 2) begin
+        edges_after_fall++;
+        if (edges_after_fall == 1 && bus_low) bus_taken = 1'b1;
+        if (edges_after_fall == 1 && !bus_low) begin
+          bus_fall_at = -1;
+          return;
+        end
+        if (edges_after_fall == 2 && bus_taken) bus_enter_at = $realtime;
+      end
+      if (bus_rise_at >= 0 && edges_after_rise < 2) begin
+        edges_after_rise++;
+        if (edges_after_rise == 2 && bus_taken) bus_leave_at = $realtime;
       end
     endfunction
 
@@ -681,65 +695,131 @@ package cpn_model_pkg;
       if (level === 1'b1) apb_rise_at = $realtime;
     endfunction
 
+    function void pclk_edge();
+      pclk_edges.push_back($realtime);
+    endfunction
+
     function void tck_edge();
-      if (bus_enter_at >= 0 && bus_leave_at < 0) begin
-        tck_edges_in_reset++;
-        if (tck_edges_in_reset == 4) tap_drop_from = $realtime;
-      end else if (bus_leave_at >= 0 && tck_after_leave.size() < 8) begin
-        tck_after_leave.push_back($realtime);
+      tck_edges.push_back($realtime);
+    endfunction
+
+    // The n-th edge after time t, with an edge close behind t passed over when late is set.
+    // Edges past the record are predicted from the last one. The record holds every edge
+    // since shortly before the last fall of rst_ni.
+    function realtime edge_after(ref realtime edges[$], input realtime period, realtime t,
+                                 int unsigned n, bit late);
+      realtime limit;
+      realtime next;
+      int low;
+      int high;
+      int middle;
+      limit = late ? t + EdgeMargin : t;
+      low = 0;
+      high = edges.size();
+      while (low < high) begin
+        middle = (low + high) / 2;
+        if (edges[middle] <= limit) low = middle + 1;
+        else high = middle;
       end
+      if (low + int'(n) - 1 < edges.size()) return edges[low+n-1];
+      if (edges.size() == 0) next = limit;
+      else next = edges[edges.size()-1];
+      while (next <= limit) next += period;
+      if (low < edges.size()) next += period * (n - (edges.size() - low));
+      else next += period * (n - 1);
+      return next;
     endfunction
 
-    // a reset that did not hold for three edges may be missed or taken
-    function bit bus_reset_taken();
-      return bus_enter_at >= 0;
+    // a pulse that no clk_i edge saw low resets nothing
+    function bit bus_reset_seen();
+      return bus_fall_at >= 0 && bus_taken;
     endfunction
 
+    // apb
+
+    // the APB clearing edge, pushed behind a transfer whose request was up
+    function realtime apb_clearing_edge(bit late);
+      if (bus_leave_at < 0) return -1;
+      if (apb_busy_end > bus_leave_at) begin
+        return late ? edge_after(pclk_edges, pclk_period, apb_busy_end, 1, 1'b0) :
+                      apb_busy_end;
+      end
+      return edge_after(pclk_edges, pclk_period, bus_leave_at, 1, late);
+    endfunction
+
+    // first start edge from which a transfer is surely served
     function realtime apb_served_from();
       realtime start;
-      if (bus_rise_at < 0) return 0;
-      start = (apb_busy_until > bus_rise_at) ? apb_busy_until : bus_rise_at;
-      return start + 3 * clk_period + 4 * pclk_period;
+      realtime latest;
+      if (!bus_reset_seen()) return 0;
+      if (bus_leave_at < 0) return bus_rise_at + 3 * clk_period + 4 * pclk_period;
+      latest = 0;
+      for (int late = 0; late < 2; late++) begin
+        start = edge_after(pclk_edges, pclk_period, apb_clearing_edge(late), 3, 1'b0);
+        if (start > latest) latest = start;
+      end
+      return latest;
     endfunction
 
-    function access_outcome_e apb_outcome(realtime setup_at);
-      if (bus_fall_at < 0) return AccessServed;
-      if (!bus_reset_taken()) begin
-        if (bus_low || setup_at < apb_served_from()) return AccessEither;
+    function access_outcome_e apb_outcome_at(realtime start_at, bit late);
+      realtime third;
+      realtime clearing;
+      if (start_at <= bus_enter_at) return AccessEither;
+      third = edge_after(pclk_edges, pclk_period, bus_enter_at, 3, late);
+      clearing = apb_clearing_edge(late);
+      if (clearing >= 0 &&
+          start_at >= edge_after(pclk_edges, pclk_period, clearing, 3, 1'b0)) begin
         return AccessServed;
       end
-      if (setup_at > bus_enter_at && (bus_rise_at < 0 || setup_at < bus_rise_at)) begin
-        return AccessError;
-      end
-      if (bus_rise_at >= 0 && setup_at >= apb_served_from()) return AccessServed;
-      return AccessEither;
+      if (start_at < third) return AccessEither;
+      return AccessError;
     endfunction
 
-    // Judges one transfer from its setup edge, its end, its access cycles and its result,
+    // A transfer held by an APB reset is decided as if it started at the third pclk_i edge
+    // after presetn_i rose.
+    function access_outcome_e apb_outcome(realtime start_at);
+      access_outcome_e early;
+      access_outcome_e late;
+      realtime taken_at;
+      realtime held_until;
+      if (bus_fall_at >= 0 && !bus_taken) return AccessEither;
+      if (!bus_reset_seen()) return AccessServed;
+      taken_at = start_at;
+      if (apb_rise_at >= 0) begin
+        held_until = edge_after(pclk_edges, pclk_period, apb_rise_at, 3, 1'b0);
+        if (taken_at < held_until) taken_at = held_until;
+      end
+      early = apb_outcome_at(taken_at, 1'b0);
+      late = apb_outcome_at(taken_at, 1'b1);
+      return (early == late) ? early : AccessEither;
+    endfunction
+
+    // Judges one transfer from its start edge, its end, its access cycles and its result,
     // and gives a reason when the result breaks the window. A transfer that the register
     // file may refuse on its own is judged only inside the reset.
-    function string apb_judge(realtime setup_at, realtime end_at, int unsigned waits,
+    function string apb_judge(realtime start_at, realtime end_at, int unsigned waits,
                               bit error, bit may_refuse);
       access_outcome_e outcome;
-      outcome = apb_outcome(setup_at);
-      if (bus_rise_at >= 0 && setup_at < apb_served_from() && end_at > bus_rise_at && error &&
-          waits > 1) begin
-        apb_busy_until = end_at;
+      outcome = apb_outcome(start_at);
+      if (waits > 1 && bus_reset_seen() && (bus_leave_at < 0 || end_at > bus_leave_at) &&
+          start_at < apb_served_from()) begin
+        apb_busy_end = end_at;
       end
       case (outcome)
         AccessError: begin
           if (!error || waits != 1) begin
-            return $sformatf({"started at %0t in a bus reset (rst_ni fell at %0t, domain in ",
-                              "reset by %0t): expected PSLVERR in the first access cycle, seen ",
-                              "PSLVERR %0b after %0d access cycles"}, setup_at, bus_fall_at,
-                             bus_enter_at, error, waits);
+            return $sformatf({"started at %0t in the error window of a bus reset (rst_ni fell ",
+                              "at %0t, domain in reset at %0t, left it at %0t): expected PSLVERR ",
+                              "in the first access cycle, seen PSLVERR %0b after %0d access ",
+                              "cycles"}, start_at, bus_fall_at, bus_enter_at, bus_leave_at,
+                             error, waits);
           end
         end
         AccessServed: begin
           if (error && !may_refuse) begin
-            return $sformatf({"started at %0t, %0t after rst_ni rose and past the window ",
-                              "(served from %0t): expected to be served, seen PSLVERR"},
-                             setup_at, setup_at - bus_rise_at, apb_served_from());
+            return $sformatf({"started at %0t, served from %0t (rst_ni rose at %0t, domain ",
+                              "left reset at %0t): expected to be served, seen PSLVERR"},
+                             start_at, apb_served_from(), bus_rise_at, bus_leave_at);
           end
         end
         default: begin
@@ -748,21 +828,29 @@ package cpn_model_pkg;
       return "";
     endfunction
 
-    // A tap launch on a tck edge that comes while the flag surely acts, or on the first
-    // three edges after the domain has left reset, is dropped. From the fifth edge after
-    // that it is served.
+    // tap, with no access in flight across the reset
+
+    function access_outcome_e tap_outcome_at(realtime launch_at, bit late);
+      realtime third;
+      realtime clearing;
+      third = edge_after(tck_edges, tck_period, bus_enter_at, 3, late);
+      if (launch_at < third) return AccessEither;
+      if (bus_leave_at < 0) return AccessError;
+      clearing = edge_after(tck_edges, tck_period, bus_leave_at, 1, late);
+      if (clearing < third) clearing = third;
+      if (launch_at >= edge_after(tck_edges, tck_period, clearing, 3, 1'b0)) return AccessServed;
+      return AccessError;
+    endfunction
+
     function access_outcome_e tap_outcome(realtime launch_at);
-      int unsigned after;
-      if (bus_fall_at < 0 || !bus_reset_taken()) return AccessServed;
-      if (bus_leave_at < 0 || launch_at <= bus_leave_at) begin
-        if (tap_drop_from >= 0 && launch_at >= tap_drop_from) return AccessError;
-        return AccessEither;
-      end
-      after = 0;
-      foreach (tck_after_leave[i]) if (tck_after_leave[i] <= launch_at) after++;
-      if (after <= 3) return AccessError;
-      if (after == 4) return AccessEither;
-      return AccessServed;
+      access_outcome_e early;
+      access_outcome_e late;
+      if (bus_fall_at >= 0 && !bus_taken) return AccessEither;
+      if (!bus_reset_seen()) return AccessServed;
+      if (launch_at <= bus_enter_at) return AccessEither;
+      early = tap_outcome_at(launch_at, 1'b0);
+      late = tap_outcome_at(launch_at, 1'b1);
+      return (early == late) ? early : AccessEither;
     endfunction
   endclass
 

@@ -52,7 +52,7 @@
     function void apb_judge(string what, bit error, bit may_refuse = 1'b0);
       string reason;
       if (!apb_done) return;
-      reason = model.access.apb_judge(apb_setup_at, apb_end_at, apb_waits, error, may_refuse);
+      reason = model.access.apb_judge(apb_start_at, apb_end_at, apb_waits, error, may_refuse);
       if (reason != "") check_fail($sformatf("%s %s", what, reason));
     endfunction
 
@@ -79,7 +79,7 @@
         apb_access(1'b1, RegIrqEn, 32'h5A ^ round, data, error);
         apb_judge("IRQ_EN write after a bus reset", error);
         if (!error) irq_enable_now = 32'h5A ^ round;
-        served_late = !error && apb_setup_at >= served_from();
+        served_late = !error && apb_start_at >= served_from();
         apb_read_judged(RegIrqEn, data, error, "IRQ_EN read after a bus reset");
         if (!error && data != irq_enable_now) begin
           check_fail($sformatf("IRQ_EN reads %h after a bus reset, expected %h", data,

@@ -15,6 +15,7 @@ package tb_test_pkg;
 
     // timing of the last APB access and the last bus reset
     realtime apb_setup_at;
+    realtime apb_start_at;
     realtime apb_end_at;
     int unsigned apb_waits;
     bit apb_done;
@@ -64,6 +65,7 @@ package tb_test_pkg;
       vif.paddr <= address;
       vif.pwdata <= wdata;
       @(posedge vif.pclk);
+      apb_start_at = $realtime;
       vif.penable <= 1'b1;
       waits = 0;
       do begin
@@ -202,7 +204,7 @@ package tb_test_pkg;
       wait_cycles(8);
       // the next access starts on the first pclk_i edge past the window of bus reset handling
       @(negedge vif.pclk);
-      while ($realtime + model.access.pclk_period / 2 < model.access.apb_served_from()) begin
+      while ($realtime + 1.5 * model.access.pclk_period < model.access.apb_served_from()) begin
         @(negedge vif.pclk);
       end
     endtask

@@ -276,6 +276,7 @@ module tb_top
   always @(bus.rst_n) if (model != null) model.access.rst_changed(bus.rst_n);
   always @(bus.presetn) if (model != null) model.access.presetn_changed(bus.presetn);
   always @(posedge bus.clk) if (model != null) model.access.clk_edge();
+  always @(posedge bus.pclk) if (model != null) model.access.pclk_edge();
   always @(posedge bus.tck) if (model != null) model.access.tck_edge();
 
   // cycle watchdog
@@ -329,6 +330,7 @@ module tb_top
     model = new(NumCores);
     model.access.clk_period = 2 * ClkHalf;
     model.access.pclk_period = 2 * PclkHalf;
+    model.access.tck_period = 2 * TckHalf;
 
     // power-up reset asserts before the first clock edge
     #0.2;
