@@ -153,7 +153,8 @@ module cpn_cross_responder
   `CPN_ASSERT(BusRspOnlyWhenWaiting, rsp_valid_i |-> bus_state_q == BusWait, clk_i, rst_ni)
   `CPN_ASSERT(BusAckOnAnswer, $rose(ack_q) |-> $past(rsp_valid_i || (!DropStale && refuse_stale)),
               clk_i, rst_ni)
-  `CPN_ASSERT(BusDropOnStale, $rose(drop_q) |-> DropStale && $past(refuse_stale), clk_i, rst_ni)
+  `CPN_ASSERT(BusDropOnStale, $rose(drop_q) |-> $past(refuse_stale), clk_i, rst_ni)
+  `CPN_ASSERT(BusDropWhenAllowed, DropStale || !drop_q, clk_i, rst_ni)
   `CPN_ASSERT(BusAckDropExclusive, !(ack_q && drop_q), clk_i, rst_ni)
   `CPN_ASSERT(BusStaleNotIssued, refuse_stale |=> !req_valid_o, clk_i, rst_ni)
   `CPN_ASSERT(BusRspStable, ack_q && $past(ack_q) |-> $stable(answer_q), clk_i, rst_ni)
