@@ -2,5 +2,7 @@
 +incdir+dv/apb
 --timescale 1ns/1ps
 
+dv/common/apb_master_pkg.sv
+dv/common/apb_master.sv
 dv/apb/apb_tb_pkg.sv
 dv/apb/tb_apb.sv

@@ -386,18 +386,29 @@
       model.reset();
       released = $realtime;
 
-      // Transfers may end with PSLVERR until the bus domain has left reset and
-      // the APB side has seen its reset flag clear, which is the window that
-      // the register section gives. The first transfer after it is served.
+      // Back-to-back reads until one is served. The APB side samples the
+      // crossing from the third pclk_i edge after presetn_i rises, so a
+      // transfer that starts earlier is decided there.
       @(posedge pclk_i);
       apb_access_now(1'b0, AddrId, '0, first);
       errors = 0;
-      while (first.error && errors < 16) begin
+      forever begin
+        realtime decided;
+        window_e allowed;
+        decided = first.setup_end;
+        if (pclk_edge_after(preset_rise_at, 3) > decided) decided = pclk_edge_after(preset_rise_at, 3);
+        allowed = window_for(decided);
+        check(!first.cut, "transfer after power-up cut");
+        check(allowed != WindowServe || !first.error,
+              $sformatf("transfer decided %0.3f ns after rst_ni rose ended with pslverr",
+                        decided - released));
+        check(allowed != WindowError || first.error,
+              $sformatf("transfer decided %0.3f ns after rst_ni rose served inside the window",
+                        decided - released));
+        if (!first.error) break;
         check(first.rdata == '0, $sformatf("pslverr with data 0x%08h", first.rdata));
-        check(first.start - released < 3 * 2.5ns + 4 * pclk_period,
-              $sformatf("transfer started %0t after power-up ended with pslverr",
-                        first.start - released));
         errors++;
+        if (errors > 16) abort_test("no transfer served after power-up");
         apb_access_now(1'b0, AddrId, '0, first);
       end
       check(!first.error && first.rdata == model.read(AddrId),
@@ -421,13 +432,20 @@
       apb_access_now(iteration % 3 != 2, target, value, first);
 
       // The pulse covers a clock edge, so the bus domain resets. A transfer in
-      // the first cycle after it either ends with PSLVERR and is not performed,
-      // or is served after the reset.
+      // the first cycle after it ends as the window says. An error at once
+      // comes with no wait state, and one given by the bus side after the
+      // reset comes later. Either way the transfer is not performed.
       model.reset();
+      case (window_for(first.setup_end))
+        WindowServe: check(!first.error, "transfer after the window ended with pslverr");
+        WindowError: check(first.error && first.waits == 0,
+                           $sformatf("transfer inside the window: pslverr %b after %0d waits",
+                                     first.error, first.waits));
+        default: ;
+      endcase
       if (first.error) begin
-        check(first.rdata == '0 && first.waits == 0,
-              $sformatf("pslverr in the first cycle after rst_ni: waits %0d prdata 0x%08h",
-                        first.waits, first.rdata));
+        check(first.rdata == '0, $sformatf("pslverr in the first cycle after rst_ni: prdata 0x%08h",
+                                           first.rdata));
       end else if (iteration % 3 != 2) begin
         model.write(target, value);
       end else begin

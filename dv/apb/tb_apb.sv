@@ -16,14 +16,7 @@ module tb_apb;
   // cycles of quiet after which the crossing must be idle again
   localparam int unsigned SettleCycles = 12;
 
-  typedef struct {
-    logic [31:0] rdata;
-    logic error;
-    int unsigned waits;
-    bit cut;
-    realtime start;
-    realtime finish;
-  } result_t;
+  typedef apb_master_pkg::apb_result_t result_t;
 
   // clocks and resets
   logic clk_i;
@@ -56,18 +49,10 @@ module tb_apb;
   logic [AckDelay-1:0][NumCores-1:0] iso_pipe;
   logic [AckDelay-1:0][NumCores-1:0] tile_rst_pipe;
 
-  // apb master
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [12:0] paddr;
-  logic [31:0] pwdata;
+  // apb
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
-  logic master_live;
-  int unsigned preset_falls;
-  int unsigned access_preset_falls;
   logic irq;
   logic tdo;
 
@@ -112,11 +97,11 @@ module tb_apb;
     .tile_rst_ack_i (tile_rst_pipe[AckDelay-1]),
     .pclk_i         (pclk_i),
     .presetn_i      (presetn_i),
-    .psel_i         (psel && master_live),
-    .penable_i      (penable && master_live),
-    .pwrite_i       (pwrite),
-    .paddr_i        (paddr),
-    .pwdata_i       (pwdata),
+    .psel_i         (u_apb.psel),
+    .penable_i      (u_apb.penable),
+    .pwrite_i       (u_apb.write),
+    .paddr_i        (u_apb.addr),
+    .pwdata_i       (u_apb.wdata),
     .prdata_o       (prdata),
     .pready_o       (pready),
     .pslverr_o      (pslverr),
@@ -167,11 +152,124 @@ module tb_apb;
     end
   end
 
-  // The master is reset with the apb port, so a presetn_i pulse that falls
-  // between two pclk_i edges must still remove the access at once.
-  always @(negedge presetn_i) preset_falls++;
+  apb_master #(
+    .WaitLimit(AccessLimit)
+  ) u_apb (
+    .pclk_i   (pclk_i),
+    .presetn_i(presetn_i),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr),
+    .hold_i   (!rst_ni)
+  );
+
   always @(posedge rst_ni) bus_reset_rise = $realtime;
-  assign master_live = preset_falls == access_preset_falls;
+
+  // error window of the interface section
+  // The bus domain enters reset at the second clk_i edge after rst_ni falls
+  // and leaves it at the second edge after rst_ni rises. Events closer than
+  // Near to an edge may be taken at the next one.
+  localparam realtime Near = 0.02;
+
+  typedef enum int {
+    WindowServe,
+    WindowError,
+    WindowEither
+  } window_e;
+
+  realtime rst_fall_at = -1.0;
+  realtime rst_rise_at = -1.0;
+  realtime bus_entry_at = -1.0;
+  realtime bus_exit_at = -1.0;
+  realtime preset_rise_at = -1.0;
+  int unsigned edges_after_fall = 2;
+  int unsigned edges_after_rise = 2;
+  realtime clk_edges[$];
+  realtime pclk_edges[$];
+
+  always @(negedge rst_ni) begin
+    rst_fall_at = $realtime;
+    edges_after_fall = 0;
+  end
+
+  always @(posedge rst_ni) begin
+    rst_rise_at = $realtime;
+    edges_after_rise = 0;
+  end
+
+  always @(posedge presetn_i) preset_rise_at = $realtime;
+
+  always @(posedge clk_i) begin
+    clk_edges.push_back($realtime);
+    if (clk_edges.size() > 4096) void'(clk_edges.pop_front());
+    if (edges_after_fall < 2 && $realtime > rst_fall_at) begin
+      edges_after_fall++;
+      if (edges_after_fall == 2) bus_entry_at = $realtime;
+    end
+    if (edges_after_rise < 2 && $realtime > rst_rise_at) begin
+      edges_after_rise++;
+      if (edges_after_rise == 2) bus_exit_at = $realtime;
+    end
+  end
+
+  always @(posedge pclk_i) begin
+    pclk_edges.push_back($realtime);
+    if (pclk_edges.size() > 4096) void'(pclk_edges.pop_front());
+  end
+
+  function automatic bit near_edge(realtime at, ref realtime edges[$]);
+    foreach (edges[i]) if (edges[i] - at < Near && at - edges[i] < Near) return 1;
+    return 0;
+  endfunction
+
+  // rising edges of pclk_i in (from, to]
+  function automatic int unsigned pclk_edges_in(realtime from, realtime to);
+    int unsigned count;
+    count = 0;
+    foreach (pclk_edges[i]) if (pclk_edges[i] > from && pclk_edges[i] <= to + Near / 2) count++;
+    return count;
+  endfunction
+
+  // the nth rising edge of pclk_i after a time, or 0 if it has not come yet
+  function automatic realtime pclk_edge_after(realtime at, int unsigned nth);
+    int unsigned count;
+    count = 0;
+    foreach (pclk_edges[i]) begin
+      if (pclk_edges[i] > at) count++;
+      if (count == nth) return pclk_edges[i];
+    end
+    return 0;
+  endfunction
+
+  // Outcome that the window allows for a transfer decided at a pclk_i edge,
+  // when no transfer was waiting as the bus reset began. The error window
+  // ends with the third edge after the bus domain leaves reset, and an error
+  // at once needs the third edge after it entered reset.
+  function automatic window_e window_at(realtime decided, int unsigned shift_exit, int unsigned shift_entry);
+    int unsigned after_exit;
+    int unsigned after_entry;
+    if (bus_entry_at < 0) return WindowServe;
+    after_entry = pclk_edges_in(bus_entry_at, decided);
+    if (bus_exit_at > bus_entry_at) begin
+      after_exit = pclk_edges_in(bus_exit_at, decided);
+      if (after_exit > 3 + shift_exit) return WindowServe;
+    end
+    return after_entry >= 3 + shift_entry ? WindowError : WindowEither;
+  endfunction
+
+  // the same, with every edge that an event near it may move
+  function automatic window_e window_for(realtime decided);
+    bit near_exit;
+    bit near_entry;
+    window_e verdict;
+    near_exit = bus_exit_at >= 0 &&
+                (near_edge(rst_rise_at, clk_edges) || pclk_edge_after(bus_exit_at, 1) - bus_exit_at < Near);
+    near_entry = bus_entry_at >= 0 &&
+                 (near_edge(rst_fall_at, clk_edges) || pclk_edge_after(bus_entry_at, 1) - bus_entry_at < Near);
+    verdict = window_at(decided, 0, 0);
+    if (window_at(decided, near_exit, near_entry) != verdict) return WindowEither;
+    return verdict;
+  endfunction
 
   // bus reset edges, for the ingress ready check
   always @(posedge clk_i) begin
@@ -225,7 +323,7 @@ module tb_apb;
   else note_failure("pready high while presetn_i is low");
 
   assert property (@(posedge pclk_i) disable iff (!presetn_i)
-                   (psel && penable && master_live && pready && (pslverr || pwrite)) |-> prdata == '0)
+                   (u_apb.psel && u_apb.penable && pready && (pslverr || u_apb.write)) |-> prdata == '0)
   else note_failure("prdata not zero on a write or an error");
 
   // The ingress is in reset from the third clk_i edge after rst_ni falls until
@@ -237,62 +335,14 @@ module tb_apb;
   else note_failure("in_ready_o high while the bus domain is in reset");
 
   // apb master
-  // The bus is released half a cycle after an access unless the next one has
-  // started, so psel and penable never take two writes in one time step.
-  bit master_busy;
-
-  always @(negedge pclk_i) begin
-    if (!master_busy) begin
-      psel <= 1'b0;
-      penable <= 1'b0;
-    end
-  end
-
   task automatic apb_access_now(input bit write, input logic [12:0] addr,
                                 input logic [31:0] wdata, output result_t result);
-    int unsigned budget;
-    result.rdata = '0;
-    result.error = 1'b0;
-    result.waits = 0;
-    result.cut = 0;
-    result.start = $realtime;
-    result.finish = 0;
-    access_preset_falls = preset_falls;
-    master_busy = 1'b1;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? wdata : 32'hDEAD_BEEF;
-    budget = AccessLimit;
-
-    @(posedge pclk_i);
-    if (!master_live || !presetn_i) begin
-      result.cut = 1;
-    end else begin
-      penable <= 1'b1;
-      forever begin
-        @(posedge pclk_i);
-        if (!master_live || !presetn_i) begin
-          result.cut = 1;
-          break;
-        end
-        if (pready) begin
-          result.rdata = prdata;
-          result.error = pslverr;
-          break;
-        end
-        result.waits++;
-        if (!rst_ni) budget++;
-        if (result.waits > budget) begin
-          abort_test($sformatf({"access to 0x%03h hung: no pready after %0d pclk cycles, ",
-                                "%0.1f ns after rst_ni rose"},
-                               addr, result.waits, $realtime - bus_reset_rise));
-        end
-      end
+    u_apb.access_now(write, addr, wdata, result);
+    if (result.hung) begin
+      abort_test($sformatf({"access to 0x%03h hung: no pready after %0d pclk cycles, ",
+                            "%0.1f ns after rst_ni rose"},
+                           addr, result.waits, $realtime - bus_reset_rise));
     end
-    result.finish = $realtime;
-    master_busy = 1'b0;
   endtask
 
   task automatic apb_access(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
@@ -464,19 +514,12 @@ module tb_apb;
     checks = 0;
     scenario = "";
     failures = 0;
-    preset_falls = 0;
-    access_preset_falls = 0;
     bus_reset_low_edges = 0;
     bus_reset_high_edges = 0;
     bus_reset_last_low = 0;
     stream_transfers = 0;
     bus_reset_edges = 0;
     bus_reset_rise = 0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
     in_data = '0;
     in_valid = 1'b0;
     model = new(NumCores);

@@ -352,4 +352,47 @@ package tap_tb_pkg;
     endfunction
   endclass
 
+  // Runs a busy task of the testbench in a process of its own, for one caller
+  // at a time. The caller claims the server before it writes the arguments, so
+  // a second caller is refused instead of overwriting them.
+  class request_server;
+    string name;
+    local bit claimed;
+    local int unsigned requests;
+    local int unsigned served;
+
+    function new(string name);
+      this.name = name;
+      claimed = 0;
+      requests = 0;
+      served = 0;
+    endfunction
+
+    function bit claim();
+      if (claimed) return 0;
+      claimed = 1;
+      return 1;
+    endfunction
+
+    // once the arguments are written
+    task run();
+      requests++;
+      wait (served == requests);
+    endtask
+
+    // once the results are read
+    function void leave();
+      claimed = 0;
+    endfunction
+
+    // server side
+    task next();
+      wait (requests != served);
+    endtask
+
+    function void done();
+      served = requests;
+    endfunction
+  endclass
+
 endpackage

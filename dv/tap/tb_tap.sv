@@ -54,11 +54,6 @@ module tb_tap;
   logic out_valid;
 
   // apb
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [12:0] paddr;
-  logic [31:0] pwdata;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
@@ -111,11 +106,11 @@ module tb_tap;
     .tile_rst_ack_i (tile_rst_pipe[AckDelay-1]),
     .pclk_i         (pclk_i),
     .presetn_i      (presetn_i),
-    .psel_i         (psel),
-    .penable_i      (penable),
-    .pwrite_i       (pwrite),
-    .paddr_i        (paddr),
-    .pwdata_i       (pwdata),
+    .psel_i         (u_apb.psel),
+    .penable_i      (u_apb.penable),
+    .pwrite_i       (u_apb.write),
+    .paddr_i        (u_apb.addr),
+    .pwdata_i       (u_apb.wdata),
     .prdata_o       (prdata),
     .pready_o       (pready),
     .pslverr_o      (pslverr),
@@ -148,6 +143,17 @@ module tb_tap;
       #((period_ps - period_ps / 2) * 1ps);
     end
   end
+
+  apb_master #(
+    .WaitLimit(ApbLimit)
+  ) u_apb (
+    .pclk_i   (pclk_i),
+    .presetn_i(presetn_i),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr),
+    .hold_i   (!rst_ni)
+  );
 
   // tiles acknowledge each request a few cycles later
   always_ff @(posedge clk_i or negedge bench_rst_n) begin
@@ -285,25 +291,11 @@ module tb_tap;
   // apb master
   task automatic apb_access_body(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
                                  output logic [31:0] rdata, output logic error);
-    int unsigned waits;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? wdata : 32'hDEAD_BEEF;
-    @(posedge pclk_i);
-    penable <= 1'b1;
-    waits = 0;
-    forever begin
-      @(posedge pclk_i);
-      if (pready) break;
-      waits++;
-      if (waits > ApbLimit) abort_test($sformatf("apb access to 0x%03h hung", addr));
-    end
-    rdata = prdata;
-    error = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    apb_master_pkg::apb_result_t result;
+    u_apb.access_now(write, addr, wdata, result);
+    if (result.hung) abort_test($sformatf("apb access to 0x%03h hung", addr));
+    rdata = result.rdata;
+    error = result.error;
   endtask
 
   task automatic apb_access(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
@@ -530,108 +522,112 @@ module tb_tap;
     repeat (12) @(posedge clk_i);
   endtask
 
-  // The busiest tasks each run in a process of their own and are called
-  // through a request count. Every task call is inlined in Verilator, and
-  // without this the generated code is too large to compile.
+  // The busiest tasks each run in a process of their own behind a request
+  // server. Every task call is inlined in Verilator, and without this the
+  // generated code is too large to compile.
+  task automatic claim(request_server server);
+    if (!server.claim()) abort_test($sformatf("bench: %s called again while a call is running", server.name));
+  endtask
+
+  request_server tick_server = new("tick");
   bit tick_tms;
   bit tick_tdi;
   logic tick_tdo;
-  int unsigned tick_requests = 0;
-  int unsigned tick_served = 0;
 
   initial forever begin
-    wait (tick_requests != tick_served);
+    tick_server.next();
     tick_body(tick_tms, tick_tdi, tick_tdo);
-    tick_served = tick_requests;
+    tick_server.done();
   end
 
   task automatic tick(bit tms_value, bit tdi_value, output logic tdo_sample);
+    claim(tick_server);
     tick_tms = tms_value;
     tick_tdi = tdi_value;
-    tick_requests++;
-    wait (tick_served == tick_requests);
+    tick_server.run();
     tdo_sample = tick_tdo;
+    tick_server.leave();
   endtask
 
+  request_server ir_server = new("scan_ir");
   logic [3:0] ir_code;
   logic [3:0] ir_captured;
-  int unsigned ir_requests = 0;
-  int unsigned ir_served = 0;
 
   initial forever begin
-    wait (ir_requests != ir_served);
+    ir_server.next();
     scan_ir_body(ir_code, ir_captured);
-    ir_served = ir_requests;
+    ir_server.done();
   end
 
   task automatic scan_ir(logic [3:0] code, output logic [3:0] captured);
+    claim(ir_server);
     ir_code = code;
-    ir_requests++;
-    wait (ir_served == ir_requests);
+    ir_server.run();
     captured = ir_captured;
+    ir_server.leave();
   endtask
 
+  request_server dr_server = new("scan_dr");
   logic [63:0] dr_data;
   int unsigned dr_length_bits;
   bit dr_park;
   logic [63:0] dr_captured;
-  int unsigned dr_requests = 0;
-  int unsigned dr_served = 0;
 
   initial forever begin
-    wait (dr_requests != dr_served);
+    dr_server.next();
     scan_dr_body(dr_data, dr_length_bits, dr_park, dr_captured);
-    dr_served = dr_requests;
+    dr_server.done();
   end
 
   task automatic scan_dr(logic [63:0] data, int unsigned length, output logic [63:0] captured, input bit park = 0);
+    claim(dr_server);
     dr_data = data;
     dr_length_bits = length;
     dr_park = park;
-    dr_requests++;
-    wait (dr_served == dr_requests);
+    dr_server.run();
     captured = dr_captured;
+    dr_server.leave();
   endtask
 
+  request_server apb_server = new("apb_access");
   bit apb_write_bit;
   logic [12:0] apb_addr;
   logic [31:0] apb_wdata;
   logic [31:0] apb_rdata;
   logic apb_error;
-  int unsigned apb_requests = 0;
-  int unsigned apb_served = 0;
 
   initial forever begin
-    wait (apb_requests != apb_served);
+    apb_server.next();
     apb_access_body(apb_write_bit, apb_addr, apb_wdata, apb_rdata, apb_error);
-    apb_served = apb_requests;
+    apb_server.done();
   end
 
   task automatic apb_access_now(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
                                 output logic [31:0] rdata, output logic error);
+    claim(apb_server);
     apb_write_bit = write;
     apb_addr = addr;
     apb_wdata = wdata;
-    apb_requests++;
-    wait (apb_served == apb_requests);
+    apb_server.run();
     rdata = apb_rdata;
     error = apb_error;
+    apb_server.leave();
   endtask
 
+  request_server settle_server = new("settle");
   bit settle_poll;
-  int unsigned settle_requests = 0;
-  int unsigned settle_served = 0;
 
   initial forever begin
-    wait (settle_requests != settle_served);
+    settle_server.next();
     settle_body(settle_poll);
-    settle_served = settle_requests;
+    settle_server.done();
   end
 
   task automatic settle(bit poll = 0);
+    claim(settle_server);
     settle_poll = poll;
-    settle_requests++;
-    wait (settle_served == settle_requests);
+    settle_server.run();
+    settle_server.leave();
   endtask
 
   `include "tap_tests.svh"
@@ -647,11 +643,6 @@ module tb_tap;
     tck_i = 1'b0;
     tms = 1'b1;
     tdi = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
     tck_period = 40.0;
     tap = new();
     regs = new(NumCores);
