@@ -255,24 +255,15 @@
     return distance < 0.001 || ClkPeriod - distance < 0.001;
   endfunction
 
-  // Launches the tap access with its rising edge at offset from a pclk_i
-  // edge at which the apb access is taken.
-  task automatic meet_once(meeting_e kind, realtime offset, logic [31:0] tap_value, logic [31:0] apb_value,
-                           output logic [31:0] tap_rdata, output logic [31:0] apb_rdata);
-    logic [45:0] captured;
-    logic apb_error;
-    realtime start;
-    bit tap_write_kind;
-    tap_write_kind = kind != TapReadApbWrite;
-    prepare(tap_write_kind, AddrIrqEn, tap_value, captured);
-    // The apb access starts on a pclk_i edge far enough ahead for the tap to
-    // reach it, and always at the same phase to clk_i. Otherwise a pclk_i
-    // period that is no multiple of the clk_i period would change the order
-    // between the two experiments at one offset.
+  // A pclk_i edge far enough ahead for the tap to reach it. With same_phase
+  // set it lies at the phase of clk_i of the first meeting. Otherwise a pclk_i
+  // period that is no multiple of the clk_i period would change the order
+  // between the experiments of one offset.
+  task automatic meeting_start(bit keep_phase, output realtime start);
     @(posedge pclk_i);
     start = $realtime + pclk_period;
     while (start < $realtime + 200.0) start += pclk_period;
-    if (meet_phase_known) begin
+    if (keep_phase && meet_phase_known) begin
       int unsigned edges;
       edges = 0;
       while (!same_phase(start, meet_phase)) begin
@@ -281,8 +272,19 @@
         if (edges > 4000) abort_test("bench: no pclk_i edge at the phase of the first meeting");
       end
     end
-    meet_phase = start;
-    meet_phase_known = 1;
+    if (keep_phase) begin
+      meet_phase = start;
+      meet_phase_known = 1;
+    end
+  endtask
+
+  // Runs the apb access with its setup phase ending at the pclk_i edge start,
+  // and launches the tap access prepared in Pause-DR with its rising edge at
+  // offset from that edge.
+  task automatic meet_at(meeting_e kind, realtime start, realtime offset, logic [31:0] tap_value,
+                         logic [31:0] apb_value, output logic [31:0] tap_rdata, output logic [31:0] apb_rdata);
+    logic [45:0] captured;
+    logic apb_error;
     if (start + offset - 2.5 * tck_period < $realtime) abort_test("bench: meeting offset out of reach");
     fork
       begin
@@ -295,12 +297,21 @@
         launch_from_pause();
       end
     join
-    launched(tap_write_kind, AddrIrqEn, tap_value);
+    launched(kind != TapReadApbWrite, AddrIrqEn, tap_value);
     forget_last();
     launch(1'b0, AddrId, '0, captured);
     check(captured[37:32] === {2'(launches - 1), 4'b0000},
           $sformatf("status 0x%02h of a meeting tap access", captured[37:32]));
     tap_rdata = captured[31:0];
+  endtask
+
+  task automatic meet_once(meeting_e kind, realtime offset, logic [31:0] tap_value, logic [31:0] apb_value,
+                           output logic [31:0] tap_rdata, output logic [31:0] apb_rdata);
+    logic [45:0] captured;
+    realtime start;
+    prepare(kind != TapReadApbWrite, AddrIrqEn, tap_value, captured);
+    meeting_start(1'b1, start);
+    meet_at(kind, start, offset, tap_value, apb_value, tap_rdata, apb_rdata);
   endtask
 
   task automatic test_meet();
@@ -361,6 +372,76 @@
     end
     $display("tap access taken first at %0d offsets and after the apb access at %0d", seen_before, seen_after);
     check(seen_before != 0 && seen_after != 0, "the sweep did not reach both orders");
+  endtask
+
+  // Both crossings take a request to the register file in the same number
+  // of clk_i edges, so requests raised in one clk_i cycle meet at the
+  // arbiter. The APB request is then taken first, and the TAP request in the
+  // next cycle. A TAP request raised one cycle earlier is taken first.
+  task automatic test_tie_order();
+    int unsigned ties;
+    int unsigned earlier;
+    int unsigned later;
+    set_tck_period(20.0);
+    ties = 0;
+    earlier = 0;
+    later = 0;
+    for (int round = 0; round < 36; round++) begin
+      meeting_e kind;
+      logic [45:0] captured;
+      logic [31:0] old_value;
+      logic [31:0] apb_value;
+      logic [31:0] tap_value;
+      logic [31:0] tap_rdata;
+      logic [31:0] apb_rdata;
+      realtime start;
+      realtime apb_phase;
+      realtime tap_phase;
+      realtime offset;
+      int shift;
+      bit tap_first;
+
+      kind = round % 2 == 0 ? TapReadApbWrite : TapWriteApbRead;
+      shift = round % 3 == 0 ? -1 : round % 3 == 1 ? 0 : 1;
+      old_value = regs.read(AddrIrqEn);
+      apb_value = kind == TapReadApbWrite ? regs.fresh_value(AddrIrqEn) : '0;
+      tap_value = kind == TapWriteApbRead ? regs.fresh_value(AddrIrqEn) : '0;
+      prepare(kind != TapReadApbWrite, AddrIrqEn, tap_value, captured);
+
+      // the apb request rises at start, after the clk_i edge apb_phase before it
+      meeting_start(1'b0, start);
+      apb_phase = start - ClkPeriod / 2;
+      apb_phase = apb_phase - ClkPeriod * $floor(apb_phase / ClkPeriod);
+      if (apb_phase < 0.001 || ClkPeriod - apb_phase < 0.001) begin
+        check(0, "bench: the meeting pclk_i edge falls on a clk_i edge");
+        continue;
+      end
+
+      // the tap request rises in the same clk_i cycle or one cycle away, at
+      // least 10 ps from every clk_i edge
+      tap_phase = 0.01 + $urandom_range(int'((ClkPeriod - 0.02) * 1000.0)) * 1ps;
+      offset = tap_phase - apb_phase + shift * ClkPeriod;
+      meet_at(kind, start, offset, tap_value, apb_value, tap_rdata, apb_rdata);
+
+      tap_first = shift < 0;
+      if (kind == TapReadApbWrite) begin
+        check(tap_rdata == (tap_first ? old_value : apb_value),
+              $sformatf("tap read %0.3f ns from the apb write (cycle %0d): 0x%08h, expected 0x%08h",
+                        offset, shift, tap_rdata, tap_first ? old_value : apb_value));
+        regs.write(AddrIrqEn, apb_value);
+      end else begin
+        check(apb_rdata == (tap_first ? tap_value : old_value),
+              $sformatf("apb read %0.3f ns from the tap write (cycle %0d): 0x%08h, expected 0x%08h",
+                        -offset, shift, apb_rdata, tap_first ? tap_value : old_value));
+        regs.write(AddrIrqEn, tap_value);
+      end
+      apb_expect(AddrIrqEn);
+      if (shift == 0) ties++;
+      else if (shift < 0) earlier++;
+      else later++;
+    end
+    $display("tie order: %0d ties, %0d with the tap a cycle earlier, %0d a cycle later", ties, earlier, later);
+    check(ties >= 12 && earlier >= 12 && later >= 12, "too few meetings of each kind");
   endtask
 
   // trst_ni in mid-access

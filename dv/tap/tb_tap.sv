@@ -473,16 +473,12 @@ module tb_tap;
   endtask
 
   task automatic power_up();
-    // Every reset falls at 1 ns, so that an asynchronous reset also acts in a
-    // run from a random two-state start, where a level set at time 0 makes
-    // no edge.
+    // Every reset is unknown at time 0 and low from 1 ps on, as it is low from
+    // power-up in silicon. The fall from X is an edge, so every flop with an
+    // asynchronous reset takes its reset value at once, also behind the TAP's
+    // reset synchronizer and with TCK stopped.
     $assertoff(0, u_dut);
-    rst_ni = 1'b1;
-    presetn_i = 1'b1;
-    tile_ctl_rst_ni = 1'b1;
-    trst_ni = 1'b1;
-    bench_rst_n = 1'b1;
-    #1;
+    #1ps;
     rst_ni = 1'b0;
     presetn_i = 1'b0;
     tile_ctl_rst_ni = 1'b0;
@@ -490,10 +486,11 @@ module tb_tap;
     bench_rst_n = 1'b0;
     #1;
     bench_rst_n = 1'b1;
+    check(tdo === 1'b0, $sformatf("tdo_o %b under trst_ni at power-up", tdo));
     // The TAP assertions sample on TCK, so TCK is clocked within the first 8
     // clk_i edges to give them a history from reset. +tck_idle_at_power_up
-    // leaves TCK stopped instead. TDO is not compared in these cycles, like
-    // the assertions are off.
+    // leaves TCK stopped instead. TDO is not compared with the model in these
+    // cycles, like the assertions are off, but it must read 0.
     tdo_check = 0;
     fork
       repeat (8) @(posedge clk_i);
@@ -503,6 +500,7 @@ module tb_tap;
         set_tck_period(40.0);
       end
     join
+    check(tdo === 1'b0, $sformatf("tdo_o %b under trst_ni after 8 clk_i cycles", tdo));
     $asserton(0, u_dut);
     tdo_check = 1;
     repeat (4) @(posedge pclk_i);
@@ -652,6 +650,7 @@ module tb_tap;
       "idcode_bypass": test_idcode_bypass();
       "registers": test_registers();
       "meet": test_meet();
+      "tie_order": test_tie_order();
       "trst_access": test_trst_access();
       "bus_reset_access": test_bus_reset_access();
       default: abort_test($sformatf("unknown test %s", test_name));
