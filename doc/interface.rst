@@ -239,7 +239,8 @@ each clock from the rise of ``rst_ni`` this gives:
   reset, is served.
 
 An APB transfer that was waiting when the bus reset began keeps its request up
-until it ends, so the clearing edge is the edge after its last access cycle. A
+until it ends, so the clearing edge is the edge that ends its last access
+cycle. A
 TAP access in flight moves the clearing edge until its crossing is idle again
 (see the test access port section).
 
@@ -304,7 +305,11 @@ Meeting points
      - APB first, then TAP in the next cycle. Each port has one access in the
        register file at a time, so a passed-over TAP request is taken in the
        cycle after the APB request, before any further APB request. Requests
-       in different cycles are taken in order of arrival.
+       in different cycles are taken in order of arrival. An access arrives
+       in the cycle of ``clk_i`` in which its port raises the request (at the
+       ``pclk_i`` edge that ends the setup phase, or the ``tck_i`` edge that
+       leaves Update-DR), because both crossings take the same number of
+       ``clk_i`` edges from there to the register file.
    * - ``WIDTH`` register and the ingress
      - a write while a packet or partial word is in the ingress
      - the new width applies at the first word boundary between packets

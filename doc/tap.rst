@@ -11,8 +11,10 @@ port in the bus domain, where it is arbitrated against the APB port as
 described in the register chapter.
 
 The module contains the controller (``cpn_tap_fsm``), the instruction and data
-registers with TDO, and the crossing (``cpn_tap_if``). Its constants are in
-``cpn_tap_pkg``.
+registers with TDO, and the crossing (``cpn_tap_if``). The bus half of the
+crossing is the responder that the APB port uses too
+(``cpn_cross_responder``), set to answer a stale request on its drop line.
+Its constants are in ``cpn_tap_pkg``.
 
 Pins
 ----

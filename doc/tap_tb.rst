@@ -2,8 +2,8 @@ TAP testbench
 =============
 
 The testbench ``tb_tap`` checks the test access port at the ports of
-``cpn_top`` with ``NumCores`` = 2. A JTAG host and an APB master built from
-tasks drive the block, and the expected values come from two models of its
+``cpn_top`` with ``NumCores`` = 2. A JTAG host built from tasks and the APB
+master shared with the APB testbench drive the block, and the expected values come from two models of its
 own: a model of the TAP controller with its instruction and data registers,
 written from IEEE 1149.1 and the Test access port chapter, and a register
 model written from the Registers chapter. Neither knows anything of the
@@ -29,7 +29,7 @@ Environment
        TMS and TDI change after the falling edge and TDO is sampled just
        before the rising edge.
    * - APB
-     - master built from tasks
+     - the shared APB master (``dv/common``), an interface with an access task
    * - Stream
      - idle ingress, egress always ready
    * - Tile handshakes
@@ -68,16 +68,27 @@ prints ``TEST <name> PASS`` or ``TEST <name> FAIL <first failure>`` and calls
 Power-up
 --------
 
-Every reset is driven high at time 0 and falls at 1 ns, so that an
-asynchronous reset also has an edge in a run from a random two-state start.
-The design's assertions are switched off with ``$assertoff`` for the first 8
-``clk_i`` edges of power-up, while every reset is held low, because from a
-random start the reset synchronizers need these edges before the design's
-state means anything. Within the same edges the host gives four TCK cycles of
+Every reset is unknown at time 0 and is driven low 1 ps later, as it is low
+from power-up in silicon. The fall from X is an edge, so every flop with an
+asynchronous reset takes its reset value at once, including the flops behind
+the TAP's reset synchronizer while TCK is stopped. ``tdo_o`` must read 0 right
+after the fall and again after the first 8 ``clk_i`` edges. The design's
+assertions are switched off with ``$assertoff`` for those 8 edges, while every
+reset is held low. Within the same edges the host gives four TCK cycles of
 4 ns with TMS high, so that the assertions on TCK also start from reset, and
-TDO is not compared in them. ``+tck_idle_at_power_up`` leaves TCK stopped
-instead. All resets are then released together, followed by two TCK cycles
-with TMS high.
+TDO is not compared with the model in them. ``+tck_idle_at_power_up`` leaves
+TCK stopped instead, and the row ``tap_fsm_tck_stopped`` of the regression
+list runs ``fsm`` that way. All resets are then released together, followed
+by two TCK cycles with TMS high.
+
+A random two-state start of ``cpn_top`` cannot stand for a power-up with TCK
+stopped. The output of the TAP's reset synchronizer may be drawn low, and a
+net that starts low makes no falling edge, so the flops behind it keep their
+drawn values until the first TCK edge, where silicon holds them in reset by
+the level. From such a start ``tdo_o`` was seen high under ``trst_ni`` and the
+crossing's check ``TapReqFallOnAnswer`` failed at the release (seeds 1 and 6
+with ``+tck_idle_at_power_up``). The design is not at fault, and the
+TCK-stopped power-up is therefore run from X.
 
 Tests
 -----
@@ -154,6 +165,15 @@ Tests
        value or the written one, a launch at the first three edges after a
        long reset is dropped and one at the sixth is served, and the next
        access is served and read back through both ports
+   * - ``tie_order``
+     - 36 meetings of an APB access and a TAP access to ``IRQ_EN``, a TAP
+       read against an APB write or an APB read against a TAP write. The TAP
+       launch edge lies in the same ``clk_i`` cycle as the ``pclk_i`` edge
+       that ends the APB setup phase, or one cycle earlier or later, at a
+       random phase at least 10 ps from every ``clk_i`` edge. TCK at 20 ns.
+     - in the same cycle the APB access is taken first, one cycle earlier
+       the TAP access, one cycle later the APB access, each seen in the read
+       data. At least 12 meetings of each kind.
 
 Assumptions
 -----------
@@ -175,10 +195,10 @@ takes the reading given.
 Coverage
 --------
 
-The same-cycle case of the arbitration cannot be told apart from the ports.
-The Registers chapter does not give the latency of either crossing to the
-cycle, so the sweep shows one change of order and consistent outcomes, but
-not which offset put both requests into one cycle. A write cut by
+The interface section states that both crossings take a request to the
+register file in the same number of ``clk_i`` edges, so ``tie_order`` knows
+which launches meet the APB access in one cycle. ``meet`` only shows one
+change of order over its sweep. A write cut by
 ``trst_ni`` is accepted whether or not it was performed, as the chapter
 allows. ``ERR``, ``CORE_STATUS``, the counters and the diagnosis log stay at
 zero because the stream is idle and no LBIST run is started, so their
@@ -189,7 +209,8 @@ Running
 -------
 
 The tests are selected with ``+test=NAME`` (``fsm``, ``idcode_bypass``,
-``registers``, ``meet``, ``trst_access``, ``bus_reset_access``). Each takes a
+``registers``, ``meet``, ``tie_order``, ``trst_access``,
+``bus_reset_access``). Each takes a
 few seconds in the simulator. With Verilator the testbench is built once, in
 about four minutes, and each test then runs in under 20 seconds::
 
@@ -200,8 +221,9 @@ about four minutes, and each test then runs in under 20 seconds::
 Verilator inlines every task at every call, which made the generated code of
 the test process too large to compile. The TCK cycle, the two scans, the APB
 access and the wait for the end of an access therefore each run in a process
-of their own, and the tasks of the same names hand them their arguments
-through a request count.
+of their own. The tasks of the same names hand them their arguments through
+one request server, which takes one caller at a time and fails the test when
+a second caller comes before the first has its result.
 
 Results
 -------
@@ -249,9 +271,3 @@ and completed when it began later. With TCK stopped at the launch edge or one
 edge after it, the access was reported dropped, and with TCK stopped two or
 three edges after it, completed. A write parked in
 Update-DR over a reset with TCK stopped was served at the first edge.
-
-With ``+tck_idle_at_power_up`` and a random two-state start, some runs see
-``tdo_o`` high under ``trst_ni`` before the first TCK edge and the design's
-assertions ``TapReqRiseWhenFree``, ``TapIrStableOutsideUpdate``,
-``TapEndCounted`` and ``TapReqFallOnAnswer`` fail at the first TCK edges
-after the release. This option is not part of the default runs.
