@@ -635,6 +635,7 @@ package cpn_model_pkg;
     // an apb transfer with its request up after the domain left reset
     realtime apb_busy_end;
     realtime apb_rise_at;
+    realtime apb_taken_at;
 
     function new();
       clk_period = 2.5;
@@ -650,6 +651,7 @@ package cpn_model_pkg;
       bus_taken = 1'b0;
       apb_busy_end = -1;
       apb_rise_at = -1;
+      apb_taken_at = -1;
     endfunction
 
     // port events
@@ -789,6 +791,7 @@ package cpn_model_pkg;
         held_until = edge_after(pclk_edges, pclk_period, apb_rise_at, 3, 1'b0);
         if (taken_at < held_until) taken_at = held_until;
       end
+      apb_taken_at = taken_at;
       early = apb_outcome_at(taken_at, 1'b0);
       late = apb_outcome_at(taken_at, 1'b1);
       return (early == late) ? early : AccessEither;
@@ -800,14 +803,16 @@ package cpn_model_pkg;
     function string apb_judge(realtime start_at, realtime end_at, int unsigned waits,
                               bit error, bit may_refuse);
       access_outcome_e outcome;
+      apb_taken_at = start_at;
       outcome = apb_outcome(start_at);
+      // a request raised before the clearing edge holds that edge until the transfer ends
       if (waits > 1 && bus_reset_seen() && (bus_leave_at < 0 || end_at > bus_leave_at) &&
-          start_at < apb_served_from()) begin
+          (bus_leave_at < 0 || apb_taken_at <= apb_clearing_edge(1'b1))) begin
         apb_busy_end = end_at;
       end
       case (outcome)
         AccessError: begin
-          if (!error || waits != 1) begin
+          if (!error || end_at > apb_taken_at + pclk_period + EdgeMargin) begin
             return $sformatf({"started at %0t in the error window of a bus reset (rst_ni fell ",
                               "at %0t, domain in reset at %0t, left it at %0t): expected PSLVERR ",
                               "in the first access cycle, seen PSLVERR %0b after %0d access ",
@@ -840,6 +845,13 @@ package cpn_model_pkg;
       if (clearing < third) clearing = third;
       if (launch_at >= edge_after(tck_edges, tck_period, clearing, 3, 1'b0)) return AccessServed;
       return AccessError;
+    endfunction
+
+    function string tap_window(realtime launch_at);
+      return $sformatf("rst_ni fell at %0t, rose at %0t, domain in reset %0t to %0t, third TCK edge %0t, clearing edge %0t",
+                       bus_fall_at, bus_rise_at, bus_enter_at, bus_leave_at,
+                       edge_after(tck_edges, tck_period, bus_enter_at, 3, 1'b0),
+                       edge_after(tck_edges, tck_period, bus_leave_at, 1, 1'b0));
     endfunction
 
     function access_outcome_e tap_outcome(realtime launch_at);

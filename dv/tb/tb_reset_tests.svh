@@ -17,6 +17,16 @@
     // rst_ni alone, asserted and released a random time into a clock cycle
     task bus_reset_assert();
       #(real'(random_range(100, 2400)) / 1000.0);
+      bus_reset_fall();
+    endtask
+
+    task bus_reset_release();
+      #(real'(random_range(100, 2400)) / 1000.0);
+      bus_reset_rise();
+    endtask
+
+    // rst_ni falls now, and the bench forgets what the bus domain will lose
+    task bus_reset_fall();
       vif.rst_n = 1'b0;
       reset_fall_at = $realtime;
       reset_enter_at = -1;
@@ -34,8 +44,7 @@
       join_none
     endtask
 
-    task bus_reset_release();
-      #(real'(random_range(100, 2400)) / 1000.0);
+    task bus_reset_rise();
       vif.rst_n = 1'b1;
       reset_rise_at = $realtime;
       current_width = 32;

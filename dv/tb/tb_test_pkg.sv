@@ -895,6 +895,8 @@ package tb_test_pkg;
 
     `include "tb_reset_tests.svh"
 
+    `include "tb_xing_tests.svh"
+
     `include "tb_lbist_tests.svh"
 
     `include "tb_launch_tests.svh"
@@ -946,6 +948,7 @@ package tb_test_pkg;
         "launch_basic": test_launch_basic();
         "launch_refusals": test_launch_refusals();
         "launch_race": test_launch_race();
+        "first_access": test_first_access();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();

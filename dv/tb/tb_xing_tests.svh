@@ -1,0 +1,423 @@
+    // tap instructions and register lengths
+    localparam bit [3:0] TapRegAccess = 4'b1000;
+    localparam bit [3:0] TapRegStatus = 4'b1001;
+    localparam int unsigned TapAccessBits = 46;
+    localparam int unsigned TapStatusBits = 6;
+
+    // tap status bits
+    localparam int unsigned TapBusy = 0;
+    localparam int unsigned TapError = 1;
+    localparam int unsigned TapDropped = 2;
+    localparam int unsigned TapIgnored = 3;
+
+    realtime tap_launch_at;
+    int unsigned tap_done_count;
+    int unsigned tap_judged;
+    int unsigned tap_outcomes[3];
+    int unsigned apb_outcomes[3];
+
+    // TMS and TDI change after the falling edge of TCK, TDO is read at the rising edge
+    task tap_clock(bit tms, bit tdi, output bit tdo);
+      @(negedge vif.tck);
+      vif.tms = tms;
+      vif.tdi = tdi;
+      @(posedge vif.tck);
+      tdo = vif.tdo;
+    endtask
+
+    task tap_moves(bit [7:0] tms, int unsigned count);
+      bit tdo;
+      for (int i = 0; i < count; i++) tap_clock(tms[i], 1'b0, tdo);
+    endtask
+
+    // the two edges in reset after trst_ni rises, then Run-Test/Idle
+    task tap_leave_reset();
+      tap_moves(8'b0000_0111, 4);
+    endtask
+
+    // from Run-Test/Idle to Run-Test/Idle
+    task tap_ir(bit [3:0] code);
+      bit tdo;
+      tap_moves(8'b0000_0011, 4);
+      for (int i = 0; i < 4; i++) tap_clock(i == 3, code[i], tdo);
+      tap_moves(8'b0000_0001, 2);
+    endtask
+
+    // From Run-Test/Idle through Shift-DR. The scan ends in Run-Test/Idle, which launches
+    // an access under REG_ACCESS, or waits in Pause-DR.
+    task tap_dr(int unsigned length, bit [63:0] data_in, output bit [63:0] data_out,
+                input bit to_pause = 1'b0);
+      bit tdo;
+      data_out = '0;
+      tap_moves(8'b0000_0001, 3);
+      for (int i = 0; i < length; i++) begin
+        tap_clock(i == length - 1, data_in[i], tdo);
+        data_out[i] = tdo;
+      end
+      if (to_pause) begin
+        tap_clock(1'b0, 1'b0, tdo);
+      end else begin
+        tap_clock(1'b1, 1'b0, tdo);
+        tap_clock(1'b0, 1'b0, tdo);
+        tap_launch_at = $realtime;
+      end
+    endtask
+
+    // from Pause-DR through Exit2-DR and Update-DR, launching at the edge that leaves it
+    task tap_launch_from_pause();
+      bit tdo;
+      tap_clock(1'b1, 1'b0, tdo);
+      tap_clock(1'b1, 1'b0, tdo);
+      tap_clock(1'b0, 1'b0, tdo);
+      tap_launch_at = $realtime;
+    endtask
+
+    function bit [63:0] tap_request(bit write, bit [RegAddrW-1:0] address, bit [31:0] data);
+      return {18'd0, write, address, data};
+    endfunction
+
+    // REG_STATUS until BUSY reads 0, from Run-Test/Idle with REG_ACCESS loaded, and back
+    task tap_wait_idle(output bit [5:0] status);
+      bit [63:0] out;
+      tap_ir(TapRegStatus);
+      for (int poll = 0; poll < 40; poll++) begin
+        tap_dr(TapStatusBits, '0, out);
+        if (!out[TapBusy]) break;
+      end
+      status = out[5:0];
+      if (status[TapBusy]) check_fail("TAP access still busy after 40 status scans");
+      tap_ir(TapRegAccess);
+    endtask
+
+    // The result of the last launch, captured by a scan that launches a read of ID, which
+    // must then be served.
+    task tap_result(output bit [5:0] status, output bit [31:0] rdata);
+      bit [63:0] out;
+      bit [5:0] after;
+      tap_wait_idle(after);
+      tap_dr(TapAccessBits, tap_request(1'b0, RegId, 32'h0), out);
+      status = out[37:32];
+      rdata = out[31:0];
+      if (!status[TapIgnored]) tap_done_count = (tap_done_count + 1) % 4;
+      tap_wait_idle(after);
+      tap_done_count = (tap_done_count + 1) % 4;
+      if (after[TapError] || after[TapDropped] || after[TapIgnored] ||
+          after[5:4] != tap_done_count) begin
+        check_fail($sformatf("TAP read of ID after a judged access: status %b, DONE_COUNT %0d expected",
+                             after, tap_done_count));
+      end
+    endtask
+
+    // judges a read of ID launched at tap_launch_at
+    task tap_judge(string what, access_outcome_e outcome, bit [5:0] status, bit [31:0] rdata,
+                   int unsigned done_before);
+      bit served;
+      bit dropped;
+      bit ignored;
+      served = !status[TapError] && !status[TapDropped] && !status[TapIgnored] &&
+               status[5:4] == (done_before + 1) % 4 && rdata == (32'hC0E5_0100 | num_cores);
+      dropped = !status[TapError] && status[TapDropped] && !status[TapIgnored] &&
+                status[5:4] == (done_before + 1) % 4 && rdata == 0;
+      ignored = status[TapIgnored] && status[5:4] == done_before % 4;
+      tap_judged++;
+      tap_outcomes[outcome]++;
+      case (outcome)
+        AccessServed: begin
+          if (!served) begin
+            check_fail($sformatf("%s launched at %0t: expected served, seen status %b data %h (%s)",
+                                 what, tap_launch_at, status, rdata,
+                                 model.access.tap_window(tap_launch_at)));
+          end
+        end
+        AccessError: begin
+          if (!dropped && !ignored) begin
+            check_fail($sformatf("%s launched at %0t: expected dropped or ignored, seen status %b data %h",
+                                 what, tap_launch_at, status, rdata));
+          end
+        end
+        default: begin
+          if (!served && !dropped && !ignored) begin
+            check_fail($sformatf("%s launched at %0t: status %b data %h is no outcome of the window",
+                                 what, tap_launch_at, status, rdata));
+          end
+        end
+      endcase
+    endtask
+
+    // an APB transfer whose setup phase starts now, so that the next pclk_i edge starts it
+    task apb_access_now(input bit write, input bit [RegAddrW-1:0] address,
+                        input bit [31:0] wdata, output bit [31:0] rdata, output bit error);
+      int unsigned waits;
+      apb_setup_at = $realtime;
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = address;
+      vif.pwdata = wdata;
+      @(posedge vif.pclk);
+      apb_start_at = $realtime;
+      vif.penable <= 1'b1;
+      waits = 0;
+      do begin
+        @(posedge vif.pclk);
+        waits++;
+      end while (!vif.pready && waits < 400);
+      if (!vif.pready) check_fail($sformatf("APB access to %h never completed", address));
+      apb_waits = waits;
+      apb_done = vif.pready;
+      apb_end_at = $realtime;
+      rdata = vif.prdata;
+      error = vif.pslverr;
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+    endtask
+
+    // One transfer in the first pclk_i cycle after a reset input rose, then transfers back to
+    // back for about 100 clk_i cycles. Every one is judged by the model's window, a served
+    // read must return the right data, and a write ended with PSLVERR must change nothing.
+    task apb_first_cycle(string what);
+      bit [31:0] data;
+      bit [31:0] value;
+      bit error;
+      bit write;
+      realtime stop_at;
+      write = $urandom % 2;
+      value = 32'(random_range(1, 255));
+      if (write) apb_access_now(1'b1, RegIrqEn, value, data, error);
+      else apb_access_now(1'b0, RegId, 32'h0, data, error);
+      apb_outcomes[model.access.apb_outcome(apb_start_at)]++;
+      $display("%s: first transfer %s at %0t, window %s, PSLVERR %0b after %0d access cycles, served from %0t",
+               what, write ? "write" : "read", apb_start_at,
+               model.access.apb_outcome(apb_start_at).name(), error, apb_waits,
+               model.access.apb_served_from());
+      apb_judge($sformatf("%s, first %s", what, write ? "write of IRQ_EN" : "read of ID"), error);
+      if (write && !error) irq_enable_now = value;
+      if (!write && !error && data != (32'hC0E5_0100 | num_cores)) begin
+        check_fail($sformatf("%s: ID read %h in the first cycle", what, data));
+      end
+      stop_at = $realtime + 100 * 2.5;
+      while ($realtime < stop_at) begin
+        value = 32'(random_range(1, 255));
+        apb_access(1'b1, RegIrqEn, value, data, error);
+        apb_judge($sformatf("%s, write of IRQ_EN", what), error);
+        if (!error) irq_enable_now = value;
+        apb_access(1'b0, RegIrqEn, 32'h0, data, error);
+        apb_judge($sformatf("%s, read of IRQ_EN", what), error);
+        if (!error && data != irq_enable_now) begin
+          check_fail($sformatf("%s: IRQ_EN reads %h, expected %h", what, data, irq_enable_now));
+        end
+      end
+      require(!error, $sformatf("%s: no access served within 100 cycles", what));
+    endtask
+
+    // power-up from the state the simulator started in, with every reset low since time zero
+    task power_up();
+      int unsigned order;
+      realtime rise_at;
+      wait_cycles(random_range(3, 12));
+      #(real'(random_range(100, 2400)) / 1000.0);
+      order = $urandom % 3;
+      if (order == 0) begin
+        @(negedge vif.pclk);
+        vif.presetn = 1'b1;
+        wait_cycles(random_range(1, 8));
+        #(real'(random_range(100, 2400)) / 1000.0);
+      end
+      vif.tile_ctl_rst_n = 1'b1;
+      bus_reset_rise();
+      reset_fall_at = 0;
+      reset_enter_at = 0;
+      rise_at = $realtime;
+      if (order == 2) begin
+        wait_cycles(random_range(1, 8));
+        #(real'(random_range(100, 2400)) / 1000.0);
+      end
+      vif.presetn = 1'b1;
+      vif.trst_n = 1'b1;
+      $display("power-up: rst_ni rose at %0t, presetn_i at %0t", rise_at, $realtime);
+    endtask
+
+    // trst_ni low for a while, with the TAP idle or with an access in flight
+    task tap_trst_pulse(bit in_flight);
+      bit [63:0] out;
+      int unsigned done_before;
+      bit [5:0] status;
+      bit [31:0] rdata;
+      bit [31:0] value;
+      realtime launched;
+      if (in_flight) begin
+        value = 32'(random_range(1, 255));
+        tap_dr(TapAccessBits, tap_request(1'b1, RegIrqEn, value), out);
+        repeat (random_range(0, 6)) @(posedge vif.tck);
+      end
+      #(real'(random_range(100, 19000)) / 1000.0);
+      vif.trst_n = 1'b0;
+      vif.tms = 1'b1;
+      #(real'(random_range(1000, 60000)) / 1000.0);
+      vif.trst_n = 1'b1;
+
+      // the first launch that the scans allow
+      tap_done_count = 0;
+      tap_leave_reset();
+      tap_ir(TapRegAccess);
+      done_before = tap_done_count;
+      tap_dr(TapAccessBits, tap_request(1'b0, RegId, 32'h0), out);
+      launched = tap_launch_at;
+      tap_result(status, rdata);
+      tap_launch_at = launched;
+      tap_judge(in_flight ? "TAP read right after trst_ni cut a write" : "TAP read right after trst_ni",
+                in_flight ? AccessEither : AccessServed, status, rdata, done_before);
+      if (status[TapDropped]) check_fail("TAP read right after trst_ni was dropped");
+      if (in_flight) begin
+        apb_read(RegIrqEn, rdata);
+        if (rdata != irq_enable_now && rdata != value) begin
+          check_fail($sformatf("IRQ_EN reads %h after trst_ni cut a TAP write of %h, was %h", rdata,
+                               value, irq_enable_now));
+        end
+        irq_enable_now = rdata;
+      end
+    endtask
+
+    // A read of ID waits in Pause-DR while rst_ni pulses, and is launched on the chosen TCK
+    // edge after rst_ni rises (at or before the rise for an offset below one).
+    task tap_across_bus_reset(int offset);
+      bit [63:0] out;
+      bit [5:0] status;
+      bit [31:0] rdata;
+      int unsigned done_before;
+      realtime fall_delay;
+      realtime low_time;
+      realtime rise_at;
+      realtime first_edge;
+      realtime launch_edge;
+      realtime last_edge;
+      realtime launched;
+      tap_dr(TapAccessBits, tap_request(1'b0, RegId, 32'h0), out, 1'b1);
+      done_before = tap_done_count;
+      @(posedge vif.clk);
+      fall_delay = real'(random_range(100, 2400)) / 1000.0;
+      low_time = 2.5 * random_range(4, 40) + real'(random_range(100, 2400)) / 1000.0;
+      rise_at = $realtime + fall_delay + low_time;
+      last_edge = model.access.tck_edges[model.access.tck_edges.size()-1];
+      first_edge = last_edge;
+      while (first_edge <= rise_at) first_edge += model.access.tck_period;
+      launch_edge = first_edge + model.access.tck_period * (offset - 1);
+      while (launch_edge < $realtime + 5 * model.access.tck_period) begin
+        launch_edge += model.access.tck_period;
+      end
+      fork
+        begin
+          #(fall_delay);
+          bus_reset_fall();
+          #(low_time);
+          bus_reset_rise();
+        end
+        begin
+          while ($realtime < launch_edge - 3.5 * model.access.tck_period) @(negedge vif.tck);
+          tap_launch_from_pause();
+          if (tap_launch_at != launch_edge) begin
+            check_fail($sformatf("TAP launch at %0t, planned for %0t", tap_launch_at, launch_edge));
+          end
+        end
+      join
+      launched = tap_launch_at;
+      tap_result(status, rdata);
+      tap_launch_at = launched;
+      tap_judge($sformatf("TAP read on TCK edge %0d after rst_ni rose", offset),
+                model.access.tap_outcome(tap_launch_at), status, rdata, done_before);
+    endtask
+
+    // register access in the first cycle after power-up and after each reset
+    task test_first_access();
+      int unsigned kind;
+      int unsigned rounds;
+      int unsigned seen[6];
+      bit [31:0] data;
+      ready_percent = 90;
+      tap_done_count = 0;
+      tap_judged = 0;
+      foreach (tap_outcomes[i]) tap_outcomes[i] = 0;
+      foreach (apb_outcomes[i]) apb_outcomes[i] = 0;
+      foreach (seen[i]) seen[i] = 0;
+      irq_enable_now = '0;
+
+      // power-up, an APB transfer at once and a TAP access after the scans that allow it
+      power_up();
+      fork
+        apb_first_cycle("power-up");
+        begin
+          tap_leave_reset();
+          tap_ir(TapRegAccess);
+          tap_dr(TapAccessBits, tap_request(1'b0, RegId, 32'h0), data);
+          begin
+            bit [5:0] status;
+            bit [31:0] rdata;
+            realtime launched;
+            access_outcome_e outcome;
+            launched = tap_launch_at;
+            outcome = model.access.tap_outcome(tap_launch_at);
+            tap_result(status, rdata);
+            tap_launch_at = launched;
+            tap_judge("TAP read after power-up", outcome, status, rdata, 0);
+          end
+        end
+      join
+
+      // each reset alone in a random order, then an access in the first cycle after it
+      rounds = 36;
+      for (int round = 0; round < rounds; round++) begin
+        kind = (round < 6) ? round : $urandom % 6;
+        if (round >= rounds - 3) kind = 5;
+        seen[kind]++;
+        wait_cycles(random_range(2, 40));
+        case (kind)
+          0: begin
+            bus_reset_pulse(random_range(3, 30));
+            apb_first_cycle("bus reset");
+          end
+          1: begin
+            @(posedge vif.clk);
+            #(real'(random_range(100, 2400)) / 1000.0);
+            vif.presetn = 1'b0;
+            wait_cycles(random_range(4, 12));
+            #(real'(random_range(100, 2400)) / 1000.0);
+            vif.presetn = 1'b1;
+            apb_first_cycle("APB reset");
+          end
+          2: begin
+            tile_ctl_reset_pulse(random_range(4, 12));
+            apb_first_cycle("tile-control reset");
+          end
+          3: tap_trst_pulse(1'b0);
+          4: tap_trst_pulse(1'b1);
+          default: begin
+            if (round == rounds - 3) tap_across_bus_reset(2);
+            else if (round == rounds - 2) tap_across_bus_reset(7);
+            else tap_across_bus_reset(int'(random_range(0, 8)) - 1);
+          end
+        endcase
+      end
+      $display("resets: %0d bus, %0d APB, %0d tile-control, %0d trst idle, %0d trst in flight, %0d bus with TAP",
+               seen[0], seen[1], seen[2], seen[3], seen[4], seen[5]);
+      $display("APB first transfers by window: %0d open, %0d error, %0d served",
+               apb_outcomes[AccessEither], apb_outcomes[AccessError], apb_outcomes[AccessServed]);
+      $display("TAP launches by window: %0d open, %0d dropped, %0d served", tap_outcomes[AccessEither],
+               tap_outcomes[AccessError], tap_outcomes[AccessServed]);
+      require(tap_outcomes[AccessError] > 0 && tap_outcomes[AccessServed] > 0,
+              "TAP launches did not reach both the drop window and the served window");
+
+      // a test checked bit for bit
+      wait_cycles(600);
+      resync_cores();
+      apb_write(RegIrqEn, 32'h0);
+      irq_enable_now = '0;
+      send_sync();
+      layout_now = spread_layout(4'd1, ModeStream, 1'b0, 16, 0);
+      new_streams(layout_now, 2);
+      send_config(layout_now);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 8);
+      stop_all(4'd2);
+      finish_model();
+      check_registers();
+      for (int c = 0; c < num_cores; c++) expect_captures(c, 2);
+    endtask
