@@ -47,9 +47,14 @@ RTL. These rows are open:
   The flag is loaded by every LAUNCH write in the same edge that starts the
   launch, and the launch unit reads it only during a launch, so its reset
   value is never seen.
-* ``M019`` survives its named test and every TAP test, including the test of
-  APB and TAP accesses that meet. It waits for a test of the arbiter's
-  arrival order when a TAP request has waited behind an APB one.
+* ``M019`` (equivalent): the arbiter's flag of a TAP request that waited
+  behind an APB one is set only in the cycle after an APB access was taken,
+  when that port's busy flag already keeps it out of the choice, and the
+  mutant sets it only in the cycle after a TAP access was taken, when the TAP
+  port is busy. The flags never decide a choice in either design, so the
+  order is APB first on a tie and the passed-over TAP request next. An eqy
+  proof (abc pdr, run by hand) found every output of the two arbiters equal.
+  ``tap_tie_order`` tests that order and passes on the mutant.
 
 Other weaknesses
 ----------------
@@ -66,10 +71,8 @@ Other weaknesses
   high.
 * A timeout setting below the synchronizer depth gives one timeout pulse after
   every reset of the tile-control domain.
-* From a random two-state start with TCK stopped during power-up, ``tdo_o``
-  can read 1 under ``trst_ni`` before the first TCK edge, and the TAP
-  crossing's own check of a request falling on its answer can fire. The
-  likely cause is a reset that is low from time zero and so never makes the
-  falling edge that the asynchronous reset waits for in simulation. It is not
-  confirmed, and the default power-up of the TAP bench, which clocks TCK in
-  reset, does not show it.
+* A random two-state start of ``cpn_top`` cannot stand for a power-up with
+  TCK stopped. A reset synchronizer output drawn low makes no falling edge, so
+  the TAP flops behind it keep their drawn values until the first TCK edge,
+  while silicon holds them in reset by the level. The TAP testbench therefore
+  runs that power-up from X (``tap_fsm_tck_stopped``).
