@@ -100,6 +100,9 @@ package cpn_tb_pkg;
   // set by a test to make a tile report its chains and shift count to the model
   bit tile_resync_request[MaxCores];
 
+  // set by a test to pull a tile's isolation acknowledge low, as a faulty power controller would
+  bit iso_ack_drop[MaxCores];
+
   // verdict tag fault between node 0 and node 1
   bit fault_verdict_force = 1'b0;
   bit verdict_apply_known = 1'b0;

@@ -154,14 +154,37 @@ module tb_checks
     a_tile_ctl_reset_outputs : assert property (p_tile_ctl_reset_outputs)
     else check_fail($sformatf("core %0d request or scan enable high three edges into a tile-control reset", c));
 
-    // scan enable, shift and capture are gated by the permit and the isolation acknowledge
+    // Scan enable, shift and capture are gated by the permit and the isolation acknowledge.
+    // While a test pulls the acknowledge low the gate acts through its synchronizer, so scan
+    // enable and shift may stay up a few cycles, and a raised OCC request stays up.
+    int unsigned iso_low_cycles;
+    int unsigned since_drop;
+
+    always @(posedge clk_i) begin
+      iso_low_cycles <= iso_ack_i[c] ? 0 : iso_low_cycles + 1;
+      since_drop <= cpn_tb_pkg::iso_ack_drop[c] ? 0 : (since_drop < 1000 ? since_drop + 1 : since_drop);
+    end
+
+    initial begin
+      iso_low_cycles = 0;
+      since_drop = 1000;
+    end
+
     property p_scan_needs_isolation;
-      @(posedge clk_i) disable iff (!armed || !tile_ctl_rst_ni)
+      @(posedge clk_i) disable iff (!armed || !tile_ctl_rst_ni || since_drop < 8)
         scan_en_o[c] || shift_o[c] || occ_req_o[c] |->
         iso_req_o[c] && iso_ack_i[c] && drain_req_o[c];
     endproperty
     a_scan_needs_isolation : assert property (p_scan_needs_isolation)
     else check_fail($sformatf("core %0d scan activity without isolation", c));
+
+    property p_scan_off_without_isolation;
+      @(posedge clk_i) disable iff (!armed || !tile_ctl_rst_ni)
+        (scan_en_o[c] || shift_o[c] |-> iso_req_o[c] && drain_req_o[c] && iso_low_cycles < 5) and
+        ($rose(occ_req_o[c]) |-> iso_req_o[c] && drain_req_o[c] && iso_low_cycles < 3);
+    endproperty
+    a_scan_off_without_isolation : assert property (p_scan_off_without_isolation)
+    else check_fail($sformatf("core %0d scan enable, shift or a new OCC request while the isolation acknowledge is low", c));
 
     property p_isolation_holds;
       @(posedge clk_i) disable iff (!armed || !tile_ctl_rst_ni)
@@ -216,11 +239,34 @@ module tb_checks
       a_``name``_fall : assert property (p_``name``_fall) \
       else check_fail($sformatf("core %0d %s request dropped before its acknowledge", c, `"name`"));
 
+    // The same rules against the design's own view of the acknowledge, two clk_i flops
+    // behind the port: a request rises only after a cycle with it low and falls only after
+    // a cycle with it high. An acknowledge that moves within a cycle of that view is not
+    // judged.
+    `define TB_FOUR_PHASE_SYNC(name, req, ack) \
+      property p_``name``_rise_sync; \
+        @(posedge clk_i) disable iff (!armed || tile_ctl_disturbed) \
+          $rose(req[c]) |-> !($past(ack[c], 2) && $past(ack[c], 3) && $past(ack[c], 4)); \
+      endproperty \
+      a_``name``_rise_sync : assert property (p_``name``_rise_sync) \
+      else check_fail($sformatf("core %0d %s request raised with its synchronized acknowledge high", c, `"name`")); \
+      property p_``name``_fall_sync; \
+        @(posedge clk_i) disable iff (!armed || tile_ctl_disturbed) \
+          $fell(req[c]) |-> $past(ack[c], 2) || $past(ack[c], 3) || $past(ack[c], 4); \
+      endproperty \
+      a_``name``_fall_sync : assert property (p_``name``_fall_sync) \
+      else check_fail($sformatf("core %0d %s request dropped before its synchronized acknowledge", c, `"name`"));
+
     `TB_FOUR_PHASE(occ, occ_req_o, occ_ack_i)
     `TB_FOUR_PHASE(drain, drain_req_o, drain_ack_i)
     `TB_FOUR_PHASE(iso, iso_req_o, iso_ack_i)
     `TB_FOUR_PHASE(tile_rst, tile_rst_req_o, tile_rst_ack_i)
+    `TB_FOUR_PHASE_SYNC(occ, occ_req_o, occ_ack_i)
+    `TB_FOUR_PHASE_SYNC(drain, drain_req_o, drain_ack_i)
+    `TB_FOUR_PHASE_SYNC(iso, iso_req_o, iso_ack_i)
+    `TB_FOUR_PHASE_SYNC(tile_rst, tile_rst_req_o, tile_rst_ack_i)
     `undef TB_FOUR_PHASE
+    `undef TB_FOUR_PHASE_SYNC
   end
 
 endmodule

@@ -26,6 +26,7 @@ interface tb_if;
   logic [MaxCores-1:0] iso_ack;
   logic [MaxCores-1:0] drain_req;
   logic [MaxCores-1:0] occ_req;
+  logic [MaxCores-1:0] occ_ack;
   logic [MaxCores-1:0] drain_ack;
   logic [MaxCores-1:0] tile_rst_req;
   logic [MaxCores-1:0] shift;

@@ -949,6 +949,7 @@ package tb_test_pkg;
         "launch_refusals": test_launch_refusals();
         "launch_race": test_launch_race();
         "first_access": test_first_access();
+        "iso_ack_glitch": test_iso_ack_glitch();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();

@@ -81,7 +81,7 @@ module tb_tile
   assign occ_ack_o = (occ_state == OccDone) || (occ_state == OccRelease);
   assign drain_ack_o = ack[0];
   // a test may hold the isolation acknowledge high, as a slow power controller would
-  assign iso_ack_o = ack[1] || tile_knobs[Core].iso_hold;
+  assign iso_ack_o = (ack[1] || tile_knobs[Core].iso_hold) && !iso_ack_drop[Core];
   assign tile_rst_ack_o = ack[2];
 
   // own clocks with a random phase

@@ -66,6 +66,7 @@ module tb_top
     bus.iso_ack = '0;
     bus.drain_req = '0;
     bus.occ_req = '0;
+    bus.occ_ack = '0;
     bus.drain_ack = '0;
     bus.tile_rst_req = '0;
     bus.shift = '0;
@@ -74,6 +75,7 @@ module tb_top
     bus.iso_ack[NumCores-1:0] = iso_ack;
     bus.drain_req[NumCores-1:0] = drain_req;
     bus.occ_req[NumCores-1:0] = occ_req;
+    bus.occ_ack[NumCores-1:0] = occ_ack;
     bus.drain_ack[NumCores-1:0] = drain_ack;
     bus.tile_rst_req[NumCores-1:0] = tile_rst_req;
     bus.shift[NumCores-1:0] = shift;
@@ -325,6 +327,7 @@ module tb_top
       tile_captures[c] = 0;
       tile_resets[c] = 0;
       tile_isolations[c] = 0;
+      iso_ack_drop[c] = 1'b0;
     end
     default_knobs();
     model = new(NumCores);

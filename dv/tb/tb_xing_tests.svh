@@ -421,3 +421,77 @@
       check_registers();
       for (int c = 0; c < num_cores; c++) expect_captures(c, 2);
     endtask
+
+    // Pulls the isolation acknowledge of a core low during each of its captures, from a
+    // random cycle after the OCC request rose, and counts the glitches that covered the
+    // rise of the OCC acknowledge.
+    task glitch_captures(int unsigned core, int unsigned captures, ref int unsigned glitches,
+                         ref int unsigned over_ack);
+      int unsigned waited;
+      int unsigned length;
+      bit ack_rose;
+      for (int capture = 0; capture < captures; capture++) begin
+        waited = 0;
+        while (!vif.occ_req[core] && waited < 40000) begin
+          @(posedge vif.clk);
+          waited++;
+        end
+        if (!vif.occ_req[core]) return;
+        wait_cycles(random_range(0, 10));
+        #(real'(random_range(100, 2400)) / 1000.0);
+        length = random_range(1, 12);
+        ack_rose = 1'b0;
+        iso_ack_drop[core] = 1'b1;
+        for (int i = 0; i < length; i++) begin
+          @(posedge vif.clk);
+          if (!vif.iso_req[core]) check_fail($sformatf("core %0d isolation request fell in a glitch", core));
+          if (vif.occ_req[core] && vif.occ_ack[core]) ack_rose = 1'b1;
+        end
+        #(real'(random_range(100, 2400)) / 1000.0);
+        iso_ack_drop[core] = 1'b0;
+        glitches++;
+        if (ack_rose) over_ack++;
+        while (vif.occ_req[core]) @(posedge vif.clk);
+      end
+    endtask
+
+    // isolation acknowledge glitches inside capture windows of both cores
+    task test_iso_ack_glitch();
+      int unsigned glitches[MaxCores];
+      int unsigned over_ack[MaxCores];
+      int unsigned captures[MaxCores];
+      ready_percent = 85;
+      start_link();
+      layout_now = spread_layout(4'd1, ModeStream, 1'b1, 24, 8);
+      if (num_cores >= 2) layout_now.field[1].mode = ModeCompare;
+      if (num_cores >= 2) layout_now.field[1].width = 48;
+      if (num_cores >= 2) layout_now.field[1].offset = 40;
+      layout_now.frame_words = (num_cores >= 2) ? 3 : 1;
+      new_streams(layout_now, 8);
+      for (int c = 0; c < num_cores; c++) begin
+        glitches[c] = 0;
+        over_ack[c] = 0;
+        captures[c] = tile_captures[c];
+      end
+      send_config(layout_now);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 6);
+      for (int c = 0; c < num_cores && c < 2; c++) begin
+        fork
+          automatic int unsigned core = c;
+          glitch_captures(core, 8, glitches[core], over_ack[core]);
+        join_none
+      end
+      wait fork;
+      stop_all(4'd2);
+      finish_model();
+      check_registers();
+      for (int c = 0; c < num_cores && c < 2; c++) begin
+        $display("core %0d: %0d glitches in capture windows, %0d over the OCC acknowledge, %0d captures",
+                 c, glitches[c], over_ack[c], tile_captures[c] - captures[c]);
+        require(glitches[c] >= 6, $sformatf("core %0d: only %0d glitches", c, glitches[c]));
+        expect_captures(c, 8);
+        expect_restored(c);
+      end
+      require(over_ack[0] + over_ack[num_cores > 1 ? 1 : 0] > 0,
+              "no glitch covered the rise of an OCC acknowledge");
+    endtask
