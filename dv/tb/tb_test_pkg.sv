@@ -950,6 +950,7 @@ package tb_test_pkg;
         "launch_race": test_launch_race();
         "first_access": test_first_access();
         "iso_ack_glitch": test_iso_ack_glitch();
+        "drain_timeout_queued": test_drain_timeout_queued();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();

@@ -495,3 +495,97 @@
       require(over_ack[0] + over_ack[num_cores > 1 ? 1 : 0] > 0,
               "no glitch covered the rise of an OCC acknowledge");
     endtask
+
+    // longest run of cycles in which the ingress held a word back
+    int unsigned stall_run;
+    int unsigned stall_longest;
+    bit stall_watch;
+
+    task watch_ingress_stall();
+      stall_run = 0;
+      stall_longest = 0;
+      while (stall_watch) begin
+        @(posedge vif.clk);
+        if (vif.in_valid && !vif.in_ready) stall_run++;
+        else stall_run = 0;
+        if (stall_run > stall_longest) stall_longest = stall_run;
+      end
+    endtask
+
+    // Core 0 joins while its fabric never drains. Node 0 holds the applying DATA header for
+    // the whole drain timeout with the words of core 1 queued behind it, while core 1 is in
+    // the shift words of a pattern. The join is refused, core 0's field passes unchanged, every
+    // bit of core 1 is checked, and a later join of core 0 is granted.
+    task test_drain_timeout_queued();
+      layout_t next;
+      int unsigned last;
+      int unsigned refused_at;
+      last = num_cores - 1;
+      ready_percent = 100;
+      valid_percent = 100;
+      tile_knobs[0].drain_never = 1'b1;
+      start_link();
+      layout_now = empty_layout(4'd1, 4);
+      set_field(layout_now, last, ModeStream, 1'b1, 40, 64);
+      new_streams(layout_now, 4);
+      send_config(layout_now);
+      // 33 frames of eight words end at shift word 16 of the fourth pattern
+      send_data(layout_now, streams, 33, 6);
+
+      // the next layout right behind the old one's packets, core 1 keeps its stream
+      next = layout_now;
+      next.epoch = 4'd2;
+      set_field(next, 0, ModeStream, 1'b0, 4, 24);
+      streams[0] = new(ModeStream, 1'b0);
+      streams[0].add_patterns(2);
+      model.refuse_join[0] = 1'b1;
+      stall_watch = 1'b1;
+      fork
+        watch_ingress_stall();
+      join_none
+      send_config(next);
+      send_data(next, streams, 40, 8);
+      wait_egress_idle(60000);
+      stall_watch = 1'b0;
+      wait_cycles(100);
+      $display("longest ingress stall %0d cycles while the header was held", stall_longest);
+      require(stall_longest >= 3000,
+              $sformatf("the applying header was not held behind the drain (longest stall %0d cycles)",
+                        stall_longest));
+      require(model.core[0].refused, "the join of core 0 was not refused");
+      require(vif.drain_req[0] && !vif.iso_req[0], "drain request not held after the timeout");
+      require(!vif.scan_en[0], "scan enable on the refused core");
+      check_registers(~24'(1));
+      refused_at = payload_words_checked;
+
+      // more traffic under the refusal, then the late acknowledge releases the tile
+      send_data(next, streams, 20, 5);
+      wait_egress_idle();
+      require(payload_words_checked > refused_at, "no payload checked after the refusal");
+      tile_knobs[0].drain_never = 1'b0;
+      model.refuse_join[0] = 1'b0;
+      wait_cycles(300);
+      expect_restored(0);
+      layout_now = next;
+      layout_now.epoch = 4'd3;
+      layout_now.field[0].mode = ModeOff;
+      send_config(layout_now);
+      send_data(layout_now, streams, 4, 2);
+      wait_egress_idle();
+      apb_write(RegCoreBase + CoreStatus, 32'h3);
+      model.core[0].refused = 1'b0;
+      model.core[0].fail = 1'b0;
+
+      // a granted join on the same tile
+      next.epoch = 4'd4;
+      streams[0] = new(ModeStream, 1'b0);
+      streams[0].add_patterns(2);
+      send_config(next);
+      send_data(next, streams, frames_for(next, num_cores, streams), 5);
+      stop_all(4'd5);
+      finish_model();
+      check_registers();
+      expect_captures(0, 1);
+      expect_captures(last, 4);
+      for (int c = 0; c < num_cores; c++) expect_restored(c);
+    endtask
