@@ -12,6 +12,7 @@ rtl/common/cpn_sync.sv
 rtl/common/cpn_rst_sync.sv
 rtl/common/cpn_skid.sv
 rtl/common/cpn_fifo.sv
+rtl/common/cpn_cross_status.sv
 rtl/common/cpn_cross_responder.sv
 
 // bus port

@@ -130,8 +130,9 @@ module cpn_cross_responder
   end
 
   // Not reset: a reset of the far side alone may come while the answer is
-  // being read there. The drop line needs no answer, so with DropStale the
-  // answer is written only by the register file.
+  // being read there. With DropStale a refusal goes on the drop line alone,
+  // so the answer is never rewritten while the far side may be sampling it
+  // across a short bus reset.
   always_ff @(posedge clk_i) begin
     if (!DropStale && refuse_stale) begin
       answer_q.err   <= 1'b1;

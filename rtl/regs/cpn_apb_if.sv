@@ -34,9 +34,6 @@ module cpn_apb_if
     ApbDone = 2'd2
   } apb_state_e;
 
-  localparam int unsigned AgeLimit = SyncStages + 1;
-  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
-
   // apb side
   apb_state_e              apb_state_q;
   apb_state_e              apb_state_d;
@@ -47,15 +44,11 @@ module cpn_apb_if
   logic                    ack_sync;
   logic                    busy_sync;
   logic                    crossing_free;
-  logic                    bus_reset_q;
   logic                    bus_reset_sync;
-  logic                    bus_reset_clear;
+  logic                    req_clean;
   logic                    pready_d;
   logic                    pslverr_d;
   logic       [ WordW-1:0] prdata_d;
-  logic       [  AgeW-1:0] req_age_q;
-  logic                    req_old;
-  logic                    req_clean_q;
   logic                    pready_q;
   logic                    pslverr_q;
   logic       [ WordW-1:0] prdata_q;
@@ -69,60 +62,31 @@ module cpn_apb_if
   // written only while its side's handshake bit is low and is read only
   // while that bit is high, so the paths are timed with a max-delay limit.
 
-  // Both status bits read high after a reset of the apb side until they have
-  // been sampled, so no request rises while the bus side may still be
-  // finishing one that the reset cut.
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b1)
-  ) u_ack_sync (
-      .clk_i (pclk_i),
-      .rst_ni(presetn_i),
-      .d_i   (bus_ack),
-      .q_o   (ack_sync)
+  // The bus reset flag clears at the first edge after the bus reset with no
+  // request up, without waiting for the status bits. An apb reset presets
+  // them, and waiting for them would stretch the error window after
+  // power-up by their refill.
+  cpn_cross_status #(
+      .SyncStages(SyncStages),
+      .DropStale (1'b0)
+  ) u_status (
+      .clk_i           (pclk_i),
+      .rst_ni          (presetn_i),
+      .bus_rst_ni      (bus_rst_ni),
+      .cross_req_i     (cross_req_q),
+      .flag_clear_i    (~cross_req_q),
+      .ack_i           (bus_ack),
+      .drop_i          (1'b0),
+      .busy_i          (bus_busy),
+      .ack_sync_o      (ack_sync),
+      .drop_sync_o     (),
+      .busy_sync_o     (busy_sync),
+      .bus_reset_o     (),
+      .bus_reset_sync_o(bus_reset_sync),
+      .req_clean_o     (req_clean)
   );
 
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b1)
-  ) u_busy_sync (
-      .clk_i (pclk_i),
-      .rst_ni(presetn_i),
-      .d_i   (bus_busy),
-      .q_o   (busy_sync)
-  );
-
-  // bus reset capture
-  // A bus reset of any length sets this flag at once, even between two pclk
-  // edges. While it is set new transfers end with an error at once. It clears
-  // at the first edge after the bus reset with no request up, without waiting
-  // for the status bits: an apb reset presets them, and waiting for them
-  // would stretch the error window after power-up by their refill.
-  always_ff @(posedge pclk_i or negedge bus_rst_ni) begin
-    if (!bus_rst_ni) begin
-      bus_reset_q <= 1'b1;
-    end else if (bus_reset_clear) begin
-      bus_reset_q <= 1'b0;
-    end
-  end
-
-  // Reset low is safe here: the status bits above hold off any new request
-  // until this synchronizer has refilled too.
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b0)
-  ) u_bus_reset_sync (
-      .clk_i (pclk_i),
-      .rst_ni(presetn_i),
-      .d_i   (bus_reset_q),
-      .q_o   (bus_reset_sync)
-  );
-
-  assign crossing_free   = ~cross_req_q & ~ack_sync & ~busy_sync;
-  assign bus_reset_clear = ~cross_req_q;
+  assign crossing_free = ~cross_req_q & ~ack_sync & ~busy_sync;
 
   // apb transfer
   always_comb begin
@@ -161,7 +125,7 @@ module cpn_apb_if
           pslverr_d = bus_answer.err;
           prdata_d = bus_answer.err ? '0 : bus_answer.rdata;
           apb_state_d = ApbDone;
-        end else if (bus_reset_sync && req_clean_q) begin
+        end else if (bus_reset_sync && req_clean) begin
           cross_req_d = 1'b0;
           pready_d = 1'b1;
           pslverr_d = 1'b1;
@@ -178,26 +142,6 @@ module cpn_apb_if
       end
     endcase
   end
-
-  // request age
-  always_ff @(posedge pclk_i or negedge presetn_i) begin
-    if (!presetn_i) begin
-      req_age_q   <= '0;
-      req_clean_q <= 1'b0;
-    end else if (!cross_req_q) begin
-      req_age_q   <= '0;
-      req_clean_q <= 1'b0;
-    end else begin
-      if (!req_old) begin
-        req_age_q <= req_age_q + 1'b1;
-      end
-      if (req_old && !bus_reset_sync) begin
-        req_clean_q <= 1'b1;
-      end
-    end
-  end
-
-  assign req_old = (req_age_q == AgeW'(AgeLimit));
 
   always_ff @(posedge pclk_i or negedge presetn_i) begin
     if (!presetn_i) begin
@@ -269,7 +213,7 @@ module cpn_apb_if
   `CPN_ASSERT(ApbReqRiseWhenFree, $rose(cross_req_q) |-> $past(!ack_sync && !busy_sync), pclk_i,
               presetn_i)
   `CPN_ASSERT(ApbReqFallOnAnswer, $fell(cross_req_q) && !preset_recent_q |-> $past
-                                  (ack_sync || (bus_reset_sync && req_clean_q)), pclk_i, presetn_i)
+                                  (ack_sync || (bus_reset_sync && req_clean)), pclk_i, presetn_i)
   `CPN_ASSERT(ApbHoldStable, cross_req_q && $past(cross_req_q) |-> $stable(hold_req_q), pclk_i,
               presetn_i)
 

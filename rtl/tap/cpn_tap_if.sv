@@ -25,9 +25,6 @@ module cpn_tap_if
     input  logic     rsp_valid_i
 );
 
-  localparam int unsigned AgeLimit = SyncStages + 1;
-  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
-
   // tap side
   logic                        cross_req_q;
   reg_req_t                    hold_req_q;
@@ -40,12 +37,9 @@ module cpn_tap_if
   logic                        end_answered;
   logic                        end_dropped;
   logic                        access_end;
-  logic                        bus_reset_q;
+  logic                        bus_reset_flag;
   logic                        bus_reset_sync;
-  logic                        bus_reset_clear;
-  logic       [      AgeW-1:0] req_age_q;
-  logic                        req_old;
-  logic                        req_clean_q;
+  logic                        req_clean;
   logic                        error_q;
   logic                        dropped_q;
   logic                        ignored_q;
@@ -62,69 +56,30 @@ module cpn_tap_if
   // written only while its side's handshake bits are low and is read only
   // while they are high, so the paths are timed with a max-delay limit.
 
-  // A refusal has its own line instead of a flag beside the answer, so the
-  // answer register is never rewritten while the tap side may be sampling it
-  // across a short bus reset.
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b1)
-  ) u_ack_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .d_i   (bus_ack),
-      .q_o   (ack_sync)
-  );
-
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b1)
-  ) u_drop_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .d_i   (bus_drop),
-      .q_o   (drop_sync)
-  );
-
-  // Reads high after a tap reset until sampled, so no request rises while
-  // the bus side may still be finishing one that the reset cut.
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b1)
-  ) u_busy_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .d_i   (bus_busy),
-      .q_o   (busy_sync)
-  );
-
-  // bus reset capture
-  // Set at once by a bus reset of any length, also while tck is stopped, and
-  // cleared on a tck edge only once the crossing is idle again. An access
-  // that was waiting is ended on the first tck edges that see it.
-  always_ff @(posedge tck_i or negedge bus_rst_ni) begin
-    if (!bus_rst_ni) begin
-      bus_reset_q <= 1'b1;
-    end else if (bus_reset_clear) begin
-      bus_reset_q <= 1'b0;
-    end
-  end
-
-  cpn_sync #(
-      .Width     (1),
-      .Stages    (SyncStages),
-      .ResetValue(1'b0)
-  ) u_bus_reset_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .d_i   (bus_reset_q),
-      .q_o   (bus_reset_sync)
+  // The bus reset flag is set also while tck is stopped, and clears on a tck
+  // edge only once the crossing is idle again and the flag has been seen. An
+  // access that was waiting is ended on the first tck edges that see it.
+  cpn_cross_status #(
+      .SyncStages(SyncStages),
+      .DropStale (1'b1)
+  ) u_status (
+      .clk_i           (tck_i),
+      .rst_ni          (trst_ni),
+      .bus_rst_ni      (bus_rst_ni),
+      .cross_req_i     (cross_req_q),
+      .flag_clear_i    (bus_reset_sync & crossing_free),
+      .ack_i           (bus_ack),
+      .drop_i          (bus_drop),
+      .busy_i          (bus_busy),
+      .ack_sync_o      (ack_sync),
+      .drop_sync_o     (drop_sync),
+      .busy_sync_o     (busy_sync),
+      .bus_reset_o     (bus_reset_flag),
+      .bus_reset_sync_o(bus_reset_sync),
+      .req_clean_o     (req_clean)
   );
 
   assign crossing_free = ~cross_req_q & ~ack_sync & ~drop_sync & ~busy_sync;
-  assign bus_reset_clear = bus_reset_sync & crossing_free;
 
   // access start and end
   assign start = launch_i & crossing_free & ~bus_reset_sync;
@@ -137,7 +92,7 @@ module cpn_tap_if
   // already ended, so it waits for the bus side's own answer. An answer
   // seen in the same edge as a drop wins, since its data is complete.
   assign end_answered = cross_req_q & ack_sync;
-  assign end_dropped = cross_req_q & (drop_sync | (bus_reset_sync & req_clean_q));
+  assign end_dropped = cross_req_q & (drop_sync | (bus_reset_sync & req_clean));
   assign access_end = end_answered | end_dropped | drop_at_once;
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
@@ -149,26 +104,6 @@ module cpn_tap_if
       cross_req_q <= 1'b0;
     end
   end
-
-  // request age
-  always_ff @(posedge tck_i or negedge trst_ni) begin
-    if (!trst_ni) begin
-      req_age_q   <= '0;
-      req_clean_q <= 1'b0;
-    end else if (!cross_req_q) begin
-      req_age_q   <= '0;
-      req_clean_q <= 1'b0;
-    end else begin
-      if (!req_old) begin
-        req_age_q <= req_age_q + 1'b1;
-      end
-      if (req_old && !bus_reset_sync) begin
-        req_clean_q <= 1'b1;
-      end
-    end
-  end
-
-  assign req_old = (req_age_q == AgeW'(AgeLimit));
 
   // status
   always_ff @(posedge tck_i or negedge trst_ni) begin
@@ -234,7 +169,7 @@ module cpn_tap_if
   `CPN_ASSERT(TapReqRiseWhenFree, $rose(cross_req_q) |-> $past(crossing_free && !bus_reset_sync),
               tck_i, trst_ni)
   `CPN_ASSERT(TapReqFallOnAnswer, $fell(cross_req_q) |-> $past
-                                  (ack_sync || drop_sync || (bus_reset_sync && req_clean_q)),
+                                  (ack_sync || drop_sync || (bus_reset_sync && req_clean)),
               tck_i, trst_ni)
   `CPN_ASSERT(TapHoldStable, cross_req_q && $past(cross_req_q) |-> $stable(hold_req_q), tck_i,
               trst_ni)
@@ -243,7 +178,7 @@ module cpn_tap_if
               trst_ni)
   `CPN_ASSERT(TapCountOnlyOnEnd, !access_end |=> $stable(done_count_q), tck_i, trst_ni)
   `CPN_ASSERT(TapResetFlagNoStart, bus_reset_sync |-> !start, tck_i, trst_ni)
-  `CPN_ASSERT(TapFlagHeldWhileBusy, bus_reset_q && !crossing_free |=> bus_reset_q, tck_i, trst_ni)
+  `CPN_ASSERT(TapFlagHeldWhileBusy, bus_reset_flag && !crossing_free |=> bus_reset_flag, tck_i, trst_ni)
 
   `CPN_ASSERT_KNOWN(TapReqKnown, cross_req_q, tck_i, trst_ni)
 
