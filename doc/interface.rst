@@ -200,7 +200,8 @@ third edge of the port's clock after the bus domain entered reset. The flag is
 cleared at the clearing edge:
 
 * APB: the first rising edge of ``pclk_i`` after the bus domain has left reset
-  at which the APB side has no request up;
+  with no APB request up in the cycle before it. A request raised at that
+  edge does not hold the flag;
 * TAP: the first rising edge of ``tck_i`` after the bus domain has left reset
   at which the crossing is idle and the flag has reached the TAP logic.
 
@@ -238,9 +239,10 @@ each clock from the rise of ``rst_ni`` this gives:
   ``clk_i`` edge, and at the sixth or later after the bus domain entered
   reset, is served.
 
-An APB transfer that was waiting when the bus reset began keeps its request up
-until it ends, so the clearing edge is the edge that ends its last access
-cycle. A
+An APB request that is up in the cycle before the first edge after the bus
+domain leaves reset, from a transfer that was waiting when the reset began or
+one that started during it, holds the flag until its transfer ends. The
+clearing edge is then the edge that ends the transfer's last access cycle. A
 TAP access in flight moves the clearing edge until its crossing is idle again
 (see the test access port section).
 
