@@ -71,8 +71,9 @@ Reset of one domain alone
        An APB access in progress is ended with PSLVERR, and accesses made while
        the bus domain is in reset are answered with PSLVERR and not performed,
        within the window given in the interface section (Register access near
-       a reset). The window ends with the fourth rising edge of ``pclk_i``
-       after the bus domain has left reset.
+       a reset). After a reset that met no transfer, a transfer that starts
+       at the fourth rising edge of ``pclk_i`` after the bus domain has left
+       reset, or later, is served.
    * - ``tile_ctl_rst_ni`` alone
      - The tile-control domain enters reset on the second rising edge of
        ``clk_i`` after the input falls, and the permit and scan allow fall
