@@ -677,3 +677,151 @@
       finish_model();
       check_registers();
     endtask
+
+    // A test on both cores, stopped at the first capture of core 0: returns once scan enable
+    // has fallen after the last shift of its first pattern, in the cycle counted as offset 0.
+    task start_capture_test(bit [3:0] epoch, output bit reached);
+      longint shifts_before;
+      int unsigned waited;
+      layout_now = spread_layout(epoch, ModeStream, 1'b0, 16, 0);
+      new_streams(layout_now, 2);
+      shifts_before = tile_shifts[0];
+      send_sync();
+      send_config(layout_now);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      waited = 0;
+      while (tile_shifts[0] < shifts_before + ChainLength && waited < 40000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      while (vif.scan_en[0] && waited < 40000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      reached = !vif.scan_en[0] && tile_shifts[0] == shifts_before + ChainLength;
+    endtask
+
+    // The whole test, checked bit for bit, and both tiles restored. Each tile captures twice,
+    // and the model has checked the first capture, whose response the second pattern unloads.
+    task clean_capture_test(bit [3:0] epoch, bit [3:0] stop_epoch, string what);
+      int unsigned captures[MaxCores];
+      int unsigned tile_before[MaxCores];
+      for (int c = 0; c < num_cores; c++) begin
+        captures[c] = model.core[c].captures_checked;
+        tile_before[c] = tile_captures[c];
+      end
+      layout_now = spread_layout(epoch, ModeStream, 1'b0, 16, 0);
+      new_streams(layout_now, 2);
+      send_sync();
+      send_config(layout_now);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      stop_all(stop_epoch);
+      wait_egress_idle(100000);
+      wait_cycles(600);
+      for (int c = 0; c < num_cores; c++) begin
+        require(model.core[c].captures_checked >= captures[c] + 1 &&
+                tile_captures[c] == tile_before[c] + 2,
+                $sformatf("%s: core %0d made %0d captures in the new test and the model checked %0d, 2 and 1 expected",
+                          what, c, tile_captures[c] - tile_before[c],
+                          model.core[c].captures_checked - captures[c]));
+        if (vif.iso_req[c] || vif.iso_ack[c] || vif.drain_req[c] || vif.scan_en[c]) begin
+          check_fail($sformatf("%s: core %0d tile not restored after the new test", what, c));
+        end
+      end
+    endtask
+
+    // One reset alone (the bus reset, or the tile-control reset) at every cycle offset from
+    // the fall of scan enable before a capture of core 0 to the end of the settle time after
+    // its OCC acknowledge, each followed by a new test on both tiles. The span is measured on
+    // a capture without a reset, as the cycles to the first shift after it, plus a margin for
+    // the phase of the OCC clock.
+    task test_capture_reset_sweep(bit tile_ctl);
+      bit [3:0] epoch;
+      bit reached;
+      int unsigned span;
+      int unsigned cycles;
+      int unsigned met_request;
+      int unsigned met_ack;
+      int unsigned met_settle;
+      int unsigned occ_falls_before;
+      string what;
+      ready_percent = 100;
+      valid_percent = 100;
+      measure_pclk();
+      start_link();
+      epoch = 4'd1;
+
+      // the reference capture window
+      start_capture_test(epoch, reached);
+      require(reached, "the reference test never reached its first capture");
+      cycles = 0;
+      while (!vif.occ_ack[0] && cycles < 2000) begin
+        @(posedge vif.clk);
+        cycles++;
+      end
+      while (!vif.shift[0] && cycles < 2000) begin
+        @(posedge vif.clk);
+        cycles++;
+      end
+      span = cycles + 4;
+      $display("capture window of core 0: first shift after the capture %0d cycles after scan enable fell, sweep over offsets 0 to %0d",
+               cycles, span);
+      stop_all(4'd2);
+      wait_egress_idle(100000);
+      wait_cycles(600);
+      epoch = 4'd3;
+
+      met_request = 0;
+      met_ack = 0;
+      met_settle = 0;
+      for (int offset = 0; offset <= int'(span); offset++) begin
+        what = $sformatf("%s reset at offset %0d", tile_ctl ? "tile-control" : "bus", offset);
+        start_capture_test(epoch, reached);
+        if (!reached) begin
+          check_fail($sformatf("%s: the test never reached its first capture", what));
+          break;
+        end
+        wait_cycles(offset);
+        #(real'(random_range(100, 2400)) / 1000.0);
+        if (vif.occ_req[0] && !vif.occ_ack[0]) met_request++;
+        if (vif.occ_ack[0]) met_ack++;
+        if (!vif.occ_req[0] && !vif.occ_ack[0] && !vif.scan_en[0]) met_settle++;
+        if (tile_ctl) begin
+          for (int c = 0; c < num_cores; c++) model.core[c].blind = 1'b1;
+          vif.tile_ctl_rst_n = 1'b0;
+          wait_cycles(random_range(3, 8));
+          #(real'(random_range(100, 2400)) / 1000.0);
+          vif.tile_ctl_rst_n = 1'b1;
+
+          // both tests lose the permit and end with an error until a layout turns them off
+          wait_cycles(20);
+          for (int c = 0; c < num_cores; c++) begin
+            model.core[c].fail = 1'b1;
+            model.core[c].in_error = 1'b1;
+          end
+          wait_egress_idle(100000);
+          for (int c = 0; c < num_cores; c++) begin
+            apb_expect(RegCoreBase + RegAddrW'(c * 'h100) + CoreStatus, 32'h1, 32'h1,
+                       $sformatf("%s: CORE_STATUS[%0d] fail flag", what, c));
+          end
+          stop_all((epoch % 7) + 1);
+          epoch = (epoch % 7) + 1;
+          wait_egress_idle(100000);
+          wait_cycles(800);
+        end else begin
+          bus_reset_fall();
+          wait_cycles(random_range(3, 8));
+          bus_reset_release();
+          wait_cycles(800);
+        end
+        resync_cores();
+        clean_capture_test((epoch % 7) + 1, ((epoch + 1) % 7) + 1, what);
+        epoch = ((epoch + 2) % 7) + 1;
+      end
+      $display("%0d offsets: the reset met the OCC request waiting %0d times, the OCC acknowledge high %0d times, scan enable low with no capture %0d times",
+               span + 1, met_request, met_ack, met_settle);
+      require(met_request > 0 && met_ack > 0 && met_settle > 0,
+              "the sweep did not meet every phase of the capture handshake");
+      finish_model();
+      check_registers();
+    endtask

@@ -951,6 +951,8 @@ package tb_test_pkg;
         "first_access": test_first_access();
         "iso_ack_glitch": test_iso_ack_glitch();
         "drain_timeout_queued": test_drain_timeout_queued();
+        "sweep_bus_reset_capture": test_capture_reset_sweep(1'b0);
+        "sweep_tile_ctl_reset_capture": test_capture_reset_sweep(1'b1);
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
