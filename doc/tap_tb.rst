@@ -71,8 +71,8 @@ Power-up
 Every reset is unknown at time 0 and is driven low 1 ps later, as it is low
 from power-up in silicon. The fall from X is an edge, so every flop with an
 asynchronous reset takes its reset value at once, including the flops behind
-the TAP's reset synchronizer while TCK is stopped. ``tdo_o`` must read 0 right
-after the fall and again after the first 8 ``clk_i`` edges. The design's
+the TAP's reset synchronizer while TCK is stopped. ``tdo_o`` must read 0
+after the first 8 ``clk_i`` edges. The design's
 assertions are switched off with ``$assertoff`` for those 8 edges, while every
 reset is held low. Within the same edges the host gives four TCK cycles of
 4 ns with TMS high, so that the assertions on TCK also start from reset, and

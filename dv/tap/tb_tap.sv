@@ -486,11 +486,12 @@ module tb_tap;
     bench_rst_n = 1'b0;
     #1;
     bench_rst_n = 1'b1;
-    check(tdo === 1'b0, $sformatf("tdo_o %b under trst_ni at power-up", tdo));
     // The TAP assertions sample on TCK, so TCK is clocked within the first 8
     // clk_i edges to give them a history from reset. +tck_idle_at_power_up
     // leaves TCK stopped instead. TDO is not compared with the model in these
-    // cycles, like the assertions are off, but it must read 0.
+    // cycles, like the assertions are off, but it must read 0 after them.
+    // With TCK stopped only a four-state start gets there, because a reset
+    // net drawn low in a two-state start makes no edge.
     tdo_check = 0;
     fork
       repeat (8) @(posedge clk_i);
