@@ -739,13 +739,10 @@ package cpn_model_pkg;
 
     // apb
 
-    // the APB clearing edge, pushed behind a transfer whose request was up
+    // the APB clearing edge, or the end of a transfer whose request was up before it
     function realtime apb_clearing_edge(bit late);
       if (bus_leave_at < 0) return -1;
-      if (apb_busy_end > bus_leave_at) begin
-        return late ? edge_after(pclk_edges, pclk_period, apb_busy_end, 1, 1'b0) :
-                      apb_busy_end;
-      end
+      if (apb_busy_end > bus_leave_at) return apb_busy_end;
       return edge_after(pclk_edges, pclk_period, bus_leave_at, 1, late);
     endfunction
 
@@ -805,9 +802,10 @@ package cpn_model_pkg;
       access_outcome_e outcome;
       apb_taken_at = start_at;
       outcome = apb_outcome(start_at);
-      // a request raised before the clearing edge holds that edge until the transfer ends
+      // A request raised before the bus domain left reset holds the flag until its transfer
+      // ends. One raised at the first edge after that does not.
       if (waits > 1 && bus_reset_seen() && (bus_leave_at < 0 || end_at > bus_leave_at) &&
-          (bus_leave_at < 0 || apb_taken_at <= apb_clearing_edge(1'b1))) begin
+          (bus_leave_at < 0 || apb_taken_at < bus_leave_at)) begin
         apb_busy_end = end_at;
       end
       case (outcome)

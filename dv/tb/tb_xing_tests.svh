@@ -280,7 +280,7 @@
 
     // A read of ID waits in Pause-DR while rst_ni pulses, and is launched on the chosen TCK
     // edge after rst_ni rises (at or before the rise for an offset below one).
-    task tap_across_bus_reset(int offset);
+    task tap_across_bus_reset(int offset, int unsigned low_min = 4, int unsigned low_max = 40);
       bit [63:0] out;
       bit [5:0] status;
       bit [31:0] rdata;
@@ -296,7 +296,7 @@
       done_before = tap_done_count;
       @(posedge vif.clk);
       fall_delay = real'(random_range(100, 2400)) / 1000.0;
-      low_time = 2.5 * random_range(4, 40) + real'(random_range(100, 2400)) / 1000.0;
+      low_time = 2.5 * random_range(low_min, low_max) + real'(random_range(100, 2400)) / 1000.0;
       rise_at = $realtime + fall_delay + low_time;
       last_edge = model.access.tck_edges[model.access.tck_edges.size()-1];
       first_edge = last_edge;
@@ -391,7 +391,8 @@
           3: tap_trst_pulse(1'b0);
           4: tap_trst_pulse(1'b1);
           default: begin
-            if (round == rounds - 3) tap_across_bus_reset(2);
+            // a reset of several TCK cycles puts the second edge after it in the drop window
+            if (round == rounds - 3) tap_across_bus_reset(2, 40, 60);
             else if (round == rounds - 2) tap_across_bus_reset(7);
             else tap_across_bus_reset(int'(random_range(0, 8)) - 1);
           end
