@@ -26,12 +26,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - A bus reset or a shutdown in a capture window drops the OCC request before its ack. The OCC on its own clock then pulses the tile after the tile reset and leaves its ack high for the next test.
      - Serious
      - The OCC handshake is kept in the tile-control reset domain and holds its request until the ack or a timeout. Restore starts only when request and ack are both low and scan enable has been low for the settle time.
-     - ``reset_bus_capture``, ``reset_bus_mid_cycle``
+     - ``reset_bus_capture``, ``reset_bus_mid_cycle``, ``sweep_bus_reset_capture`` and ``sweep_tile_ctl_reset_capture`` (every cycle offset of a capture window), ``iso_ack_glitch``
    * - S4
      - An error with words already queued hangs the stream. The OCC never acknowledges and the core goes into error, but words already tagged with insert counts wait at stage B for bits that never come.
      - Serious
      - A core in error keeps taking its queued shift words at one per cycle and returns zero out words. An assertion bounds the wait at stage B.
-     - ``occ_dead``. Drain timeout in mid-packet pending.
+     - ``occ_dead``, ``drain_timeout_queued``
    * - S5
      - A stale ack grants the permit to a tile that is being released. ``tile_ctl_rst_ni`` pulses alone during a test, and after reset the controller raises drain and isolation again, finds both synchronized acks still high, and grants the permit to a tile that is being reconnected without a tile reset. A late ack after a timeout does the same.
      - Serious

@@ -38,8 +38,12 @@ Structure
      - tile model with 256 chains of 32 flops, OCC model, fabric and power
        controller models
    * - ``dv/tb/tb_reset_tests.svh``
-     - reset tests and the tests of later review findings, included in the
-       test class
+     - reset tests, the capture-window reset sweeps and the tests of later
+       review findings, included in the test class
+   * - ``dv/tb/tb_xing_tests.svh``
+     - register access after each reset with a TAP driver of its own, the
+       isolation acknowledge glitch and the drain timeout behind a held
+       header, included in the test class
    * - ``dv/tb/tb_perf_tests.svh``
      - throughput and reconfiguration tests at 16 tiles and the port sampler
        they measure with, included in the test class
@@ -116,7 +120,9 @@ of X sources. The initial chain state is random.
 
 The tile model reports each capture (chain state before and after), tile reset
 and bus reset to the reference model, tagged with the number of shifts the tile
-has made. It fails the test when a tile that is not isolated sees
+has made. A test can pull a tile's isolation
+acknowledge low while the power controller model keeps the tile isolated. The
+tile model fails the test when a tile that is not isolated sees
 ``scan_en_o``, ``shift_o`` or ``occ_req_o``, when a capture pulse meets scan
 enable high, when isolation is released with scan enable high, and when a tile
 reset arrives at a tile that is not isolated.
@@ -206,7 +212,13 @@ its own minimum of checked captures, restored tiles or provoked errors.
        access phase, ``pslverr_o`` only with ``pready_o``
    * - permit
      - scan enable, shift and OCC request only with drain, isolation request
-       and isolation acknowledge high
+       and isolation acknowledge high. Within 8 cycles of a test pulling the
+       acknowledge low this check is replaced by the next one.
+   * - isolation gate
+     - scan enable and shift only while the isolation acknowledge has been
+       low for fewer than 5 samples, and an OCC request rises only while it
+       has been low for fewer than 3, which allows for the synchronizer and
+       the port registers
    * - isolation holds
      - ``iso_req_o`` never falls with scan enable high
    * - settle
@@ -221,6 +233,11 @@ its own minimum of checked captures, restored tiles or provoked errors.
    * - four-phase pairs
      - for OCC, drain, isolation and tile reset, a request never rises with its
        acknowledge high and never falls before it
+   * - four-phase pairs, synchronized
+     - the same pairs against the acknowledge as the design sees it through
+       two flops: a request never rises when the acknowledge was high on the
+       second, third and fourth edge before, and never falls unless it was
+       high on one of them
 
 Assertions start three cycles into the first reset, so values from before the
 first reset are not judged. A reset input low on fewer than three edges is not
@@ -230,14 +247,22 @@ A bound checker on the crossing inputs of every tile controller and core slice
 fails the test when one of them changes at any time other than a rising edge
 of ``clk_i``.
 
-APB accesses around a bus reset are judged by the rules of bus reset handling
-in the registers section. An access whose setup edge comes after the third
-clock edge following the fall of ``rst_ni``, and before its rise, must end in
-its first access cycle with PSLVERR. An access that starts three ``clk_i``
-cycles and four ``pclk_i`` cycles after the rise must be served. An access in
-flight when the reset asserts, or in that window, may end either way, and a
-served read must return the right data. A write answered with PSLVERR must
-leave the register unchanged.
+Register access near a reset is judged by the reference model against the
+windows of the interface section (Register access near a reset). The model
+records the edges of ``clk_i``, ``pclk_i`` and ``tck_i`` and the reset
+inputs, and places the entry and exit edges of the bus domain, the third port
+edge after entry and the clearing edge. Every APB transfer of every test passes
+the model's judge. A transfer that must end with PSLVERR in its first access
+cycle (counted from the third ``pclk_i`` edge after ``presetn_i`` rose when it
+was held there) fails the test otherwise, and a transfer the window says is
+served fails the test on PSLVERR unless the register file may refuse it. The
+TAP launches of the first-access test are judged the same way, a dropped
+launch with ``DROPPED`` set and zero read data, or ``IGNORED`` set. Where two
+readings of an edge are possible (see Model assumptions) and they give
+different outcomes, either result is accepted, and a served read must still
+return the right data. A write answered with PSLVERR must leave the register
+unchanged. After every reset of ``reset_all`` the first access of a test
+starts on the first ``pclk_i`` edge past the window.
 
 Tests
 -----
@@ -340,6 +365,52 @@ egress never stalled.
        checked bit for bit. The crossing signals between the two domains are
        checked to change only on clock edges.
      - review R1, clocks and resets
+   * - ``first_access``
+     - from a random start, power-up with ``presetn_i`` released before, with
+       or after ``rst_ni`` and an APB transfer in the first ``pclk_i`` cycle,
+       then 36 resets alone in random order (bus, APB, tile-control,
+       ``trst_ni`` idle or cutting a TAP write, and a bus reset with a TAP read
+       waiting in Pause-DR and launched on a chosen TCK edge from two before
+       the rise of ``rst_ni`` to seven after). After each, an APB transfer
+       starts at the first ``pclk_i`` edge and transfers follow back to back
+       for 100 cycles of ``clk_i``, or a TAP read is launched right after the
+       scans. Every outcome is judged by the model's window, and the TAP
+       launches must reach both the drop and the served window. Then a test
+       checked bit for bit.
+     - register access after each reset, power-up, interface section
+       (Register access near a reset)
+   * - ``iso_ack_glitch``
+     - during each of eight captures of both cores, the isolation acknowledge
+       is pulled low for 1 to 12 cycles from 0 to 10 cycles after the OCC
+       request rose. The isolation request must stay high, the port checks of
+       the isolation gate and of the synchronized four-phase pairs apply, each
+       capture happens exactly once at its shift count, and every egress bit
+       is checked. At least one glitch must cover the rise of the OCC
+       acknowledge.
+     - OCC request with the isolation acknowledge glitching, tile control
+       (Captures)
+   * - ``drain_timeout_queued``
+     - core 1 runs a stream test with mask reload, and the CONFIG and DATA
+       that add core 0 arrive while core 1 is in the shift words of its fourth
+       pattern. Core 0's fabric never drains, so node 0 holds the applying
+       header for the drain timeout with core 1's words queued behind it (the
+       ingress must stall for at least 3,000 cycles in a row). Core 0 is
+       refused and its field passes unchanged, every bit of core 1 is checked,
+       the stream completes, the drain request is held until the late
+       acknowledge, and a later join of core 0 is granted and checked.
+     - review S4 and S1, drain timeout behind a held header
+   * - ``sweep_bus_reset_capture``, ``sweep_tile_ctl_reset_capture``
+     - one reset alone, at every cycle offset from the fall of scan enable
+       before the first capture of core 0 to the first shift after that
+       capture (measured on a capture without a reset) plus four cycles, 20
+       offsets at seed 1, each followed by a new test on both tiles checked
+       bit for bit with two captures per tile and both tiles restored. The
+       port checks of the four-phase pairs hold throughout, so the OCC request
+       never falls before its acknowledge outside a tile-control reset. After
+       a tile-control reset both tests must end with the fail flag. The offsets
+       must meet a waiting OCC request, a high OCC acknowledge and the settle
+       time with no capture. Runs with ``+cycles=2000000``.
+     - review S3, corner case of a reset in a capture window
    * - ``second_test_ring``
      - a compare test to its end, then a second test on the same cores whose
        first pattern has corrupted channel bits. Every chain load at capture is
@@ -686,11 +757,11 @@ given here.
 * A mask word received in a test that ends early stays in the staging mask for
   the core's next test, since only a reset returns the masks to all ones.
 * The shift pulse is high only while scan enable is high.
-* An APB transfer that waits in the crossing after ``rst_ni`` rises (one that
-  waited across the reset, or one started in the window that did not end in
-  its first access cycle) keeps the crossing busy, so the window after which
-  a transfer must be served is counted from the end of that transfer instead
-  of the rise.
+* An APB transfer held by ``presetn_i`` raises its request at the third
+  ``pclk_i`` edge after ``presetn_i`` rose, so it holds the APB flag when that
+  edge comes before the bus domain leaves reset.
+* A named edge that comes within 5 ps after the event it is counted from may
+  be that edge or the next one, and both readings are computed.
 * A start that loses to a pending stream layout is refused with
   ``lbist_refused`` alone. A start that wins leaves the pending layout waiting,
   sets the core's fail flag through the node's refusal but not ``REFUSED``, and
@@ -703,7 +774,7 @@ given here.
 Not covered
 -----------
 
-Register launch of layouts and the TAP are not tested at the top level. The
+At the top level the TAP is driven only by the reads of ``first_access``. The
 owner race shows both outcomes across the sweep, but the ports cannot show that
 one delay put both claims in exactly the same cycle. LBIST runs under a bus
 reset or a capture timeout, and a layout applied during a run, are not tested. After a tile-control reset in a test the responses of that
