@@ -181,13 +181,14 @@ and a wait is outstanding while the request state differs from that copy.
        falls only after a cycle with the ack high, except within two cycles
        after either reset
    * - no idle timeout
-     - ``timeout_o`` is high only while a wait is outstanding, for every
-       timeout setting, the first cycles after a reset included
+     - ``timeout_o`` is high only while a wait is outstanding and the
+       synchronizer has refilled after reset, for every timeout setting
    * - timeout bound
-     - once the synchronizer has refilled after reset, ``timeout_o`` is high in
-       a waiting phase exactly in the cycle after ``timeout_i`` waiting cycles,
+     - for a setting of at least ``SyncStages``, ``timeout_o`` is high in a
+       waiting phase exactly in the cycle after ``timeout_i`` waiting cycles,
        so it fires once per phase and never early or late, and it is low
-       outside a waiting phase
+       outside a waiting phase. A waiting phase is one in which the request
+       state differs from the synchronized ack.
 
 The timer proof adds helper assertions on the internal counters, the expired
 flag and the synchronizer output, which make the properties inductive at
@@ -256,8 +257,8 @@ a read pointer that stops on a simultaneous write (FIFO), a spare word not
 moved to the output (skid buffer), a ready that follows the sink (skid buffer),
 LBIST first on a tie (owner arbiter), a request that falls before the ack
 (handshake rules), a timeout one cycle late (handshake timer), a request port
-gated by ``allow_i`` and a timer that runs while the synchronizer refills
-(handshake rules and timer), an isolation request dropped at the start of
+gated by ``allow_i`` (handshake rules), a timeout that may fire while the
+synchronizer refills (handshake timer), an isolation request dropped at the start of
 Quiesce (tile controller rules), and a capture that waits while the isolation
 ack is low or while a timed-out OCC handshake has not returned (tile
 controller progress). The tile controller proof also found that the sequencer

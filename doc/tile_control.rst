@@ -96,9 +96,11 @@ fall before a request may rise. A wait with timeout ``N`` times out in its
 is reported once per wait. The request then stays as it is, and the handshake
 completes normally if the acknowledge comes later.
 
-After a reset of the controller the synchronizers read high until they have
-refilled, two cycles after the reset ends. No wait is timed before that, so a
-timeout never fires while no handshake is outstanding.
+After a reset of the controller every synchronized acknowledge reads high
+until its synchronizer has refilled, two cycles after the reset ends, so a
+wait on an acknowledge left high starts in the first cycle after the reset. No
+timeout fires before the refill, so a timeout never fires while no handshake
+is outstanding.
 
 Every timeout must be at least 2 cycles, the depth of the acknowledge
 synchronizer, because a shorter one would expire before any acknowledge could

@@ -66,12 +66,15 @@ module cpn_handshake_formal
   assign filled = (fill_q == FillW'(SyncStages));
 
   // A wait is outstanding while the request differs from the ack the block
-  // should see. It is timed once the synchronizer has refilled.
+  // should see. The block times it while the request differs from its
+  // synchronized ack, which reads high until the refill.
   logic outstanding;
   logic waiting;
+  logic legal;
 
   assign outstanding = req_state ^ ack_seen;
-  assign waiting = filled & outstanding;
+  assign waiting = req_state ^ ack;
+  assign legal = timeout_i >= TimeoutW'(SyncStages);
 
   // cycles spent in this phase before the current one, saturating
   logic [PhaseW-1:0] phase_q;
@@ -153,12 +156,14 @@ module cpn_handshake_formal
 `else
     if (timed) begin
       assert (!timeout || outstanding);
-      assert (!waiting || timeout == (phase_q == PhaseW'(timeout_i)));
+      assert (!timeout || filled);
+      assert (!(waiting && legal) || timeout == (phase_q == PhaseW'(timeout_i)));
       assert (waiting || !timeout);
       assert (!filled || ack == ack_seen);
       assert (filled || ack);
       assert (PhaseW'(u_handshake.fill_q) == PhaseW'(fill_q));
-      assert (!waiting || PhaseW'(u_handshake.wait_count_q) == phase_q || u_handshake.expired_q);
+      assert (!waiting || u_handshake.expired_q || PhaseW'(u_handshake.wait_count_q) ==
+              ((phase_q < PhaseW'(timeout_i)) ? phase_q : PhaseW'(timeout_i)));
       assert (!(waiting && u_handshake.expired_q) || phase_q > PhaseW'(timeout_i));
       assert (!waiting || u_handshake.expired_q || u_handshake.wait_count_q <= timeout_i);
     end
@@ -179,9 +184,9 @@ module cpn_handshake_formal
   HsPortNoFallBeforeAckSva: assert property (@(posedge clk_i) disable iff (!(rst_ni && port_rst_ni))
     live_2q && $fell(req) |-> $past(ack));
   HsNoTimeoutIdleSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    timeout |-> outstanding);
+    timeout |-> outstanding && filled);
   HsTimeoutOnTimeSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    waiting |-> timeout == (phase_q == PhaseW'(timeout_i)));
+    waiting && legal |-> timeout == (phase_q == PhaseW'(timeout_i)));
   HsTimeoutWaitingSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
     timeout |-> waiting);
 `endif

@@ -326,8 +326,8 @@ module cpn_tile_ctl_formal
   for (genvar h = 0; h < Handshakes; h++) begin : g_sva
     TcPortNoRiseOnAckSva: assert property (@(posedge clk_i) disable iff (unchecked)
       $rose(port_req[h]) |-> !$past(ack_seen[h]));
-    TcPortNoFallBeforeAckSva: assert property (@(posedge clk_i) disable iff (unchecked || !rst_tile_port_n)
-      $fell(port_req[h]) |-> $past(ack_seen[h]));
+    TcPortNoFallBeforeAckSva: assert property (@(posedge clk_i) disable iff (unchecked)
+      rst_tile_port_n && $fell(port_req[h]) |-> $past(ack_seen[h]));
     TcTimeoutWaitingSva: assert property (@(posedge clk_i) disable iff (untimed)
       timeout[h] |-> waiting[h]);
     TcWaitEndsSva: assert property (@(posedge clk_i) disable iff (untimed)

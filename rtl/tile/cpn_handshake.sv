@@ -30,6 +30,7 @@ module cpn_handshake
   logic [   FillW-1:0] fill_q;
   logic                filled;
   logic                waiting;
+  logic                due;
   logic [TimeoutW-1:0] wait_count_q;
   logic                expired_q;
 
@@ -80,8 +81,9 @@ module cpn_handshake
     end
   end
 
-  // The timer starts once the synchronizer has refilled after reset, because
-  // until then the ack reads high whatever the far side does.
+  // The synchronizer reads high until it has refilled after reset, whatever
+  // the far side does. A wait is timed from the reset, but a timeout is held
+  // back until the refill, so one that was not real never fires.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_q <= '0;
@@ -93,7 +95,8 @@ module cpn_handshake
   assign filled = (fill_q == FillW'(SyncStages));
 
   // phase timer
-  assign waiting = filled & (req_q ^ ack_sync);
+  assign waiting = req_q ^ ack_sync;
+  assign due = wait_count_q >= timeout_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,15 +106,15 @@ module cpn_handshake
       wait_count_q <= '0;
       expired_q <= 1'b0;
     end else if (!expired_q) begin
-      if (wait_count_q >= timeout_i) begin
-        expired_q <= 1'b1;
+      if (due) begin
+        expired_q <= filled;
       end else begin
         wait_count_q <= wait_count_q + 1'b1;
       end
     end
   end
 
-  assign timeout_o = waiting & ~expired_q & (wait_count_q >= timeout_i);
+  assign timeout_o = filled & waiting & ~expired_q & due;
 
   assign req_o = port_req_q;
   assign req_q_o = req_q;
