@@ -61,8 +61,11 @@ Other weaknesses
 
 * One run of the top-level testbench saw a staging write about 50 cycles of
   ``clk_i`` after the power-up reset end with PSLVERR, later than the window
-  that the register section allows. It was not reproduced or explained; the
-  tests now wait 100 cycles after reset before their first access.
+  that the register section allows. Its seed was not kept, so that run was
+  never reproduced and its cause is not confirmed. The tests no longer wait
+  after a reset. Their first access starts at the end of the window of the
+  interface section, every APB transfer is judged against that window, and
+  ``first_access`` passes on six random starts.
 
 * The four-phase port request of a handshake can rise again while its
   acknowledge is still high if the handshake's allow input falls and rises
