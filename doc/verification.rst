@@ -370,8 +370,9 @@ egress never stalled.
        or after ``rst_ni`` and an APB transfer in the first ``pclk_i`` cycle,
        then 36 resets alone in random order (bus, APB, tile-control,
        ``trst_ni`` idle or cutting a TAP write, and a bus reset with a TAP read
-       waiting in Pause-DR and launched on a chosen TCK edge from two before
-       the rise of ``rst_ni`` to seven after). After each, an APB transfer
+       waiting in Pause-DR and launched on a chosen TCK edge, from the second
+       edge before the rise of ``rst_ni`` to the seventh after it, but no
+       earlier than five edges after the scan). After each, an APB transfer
        starts at the first ``pclk_i`` edge and transfers follow back to back
        for 100 cycles of ``clk_i``, or a TAP read is launched right after the
        scans. Every outcome is judged by the model's window, and the TAP

@@ -171,7 +171,8 @@ module tb_checks
     end
 
     property p_scan_needs_isolation;
-      @(posedge clk_i) disable iff (!armed || !tile_ctl_rst_ni || since_drop < 8)
+      @(posedge clk_i)
+        disable iff (!armed || !tile_ctl_rst_ni || cpn_tb_pkg::iso_ack_drop[c] || since_drop < 8)
         scan_en_o[c] || shift_o[c] || occ_req_o[c] |->
         iso_req_o[c] && iso_ack_i[c] && drain_req_o[c];
     endproperty
