@@ -228,10 +228,11 @@ a second caller comes before the first has its result.
 Results
 -------
 
-Every test passed in the simulator with seeds 1, 2, 3, 4, 11, 12 and 13 at
-the default ``pclk_i`` period, with ``+pclk_ps`` of 7300 and 2900, and from a
-random two-state start of ``cpn_top`` (seeds 3, 9 and 12). In Verilator every
-test passed with seeds 1, 2 and 3, the last at a ``pclk_i`` period of 2900 ps.
+Every test passes in the simulator with seeds 1 to 4 at the default
+``pclk_i`` period, and ``fsm`` also with ``+tck_idle_at_power_up`` at the
+same seeds. The eight ``tap_`` rows and the four ``vl_tap_`` rows of the
+regression list pass (seed 1, ``make test`` with ``--only``). Other
+``pclk_i`` periods and the random two-state start were not run on this tree.
 
 .. list-table:: Results
    :header-rows: 1
@@ -241,27 +242,31 @@ test passed with seeds 1, 2 and 3, the last at a ``pclk_i`` period of 2900 ps.
      - Simulator
      - Verilator
    * - ``fsm``
-     - 11,100
+     - 11,101
      - pass
      - pass
    * - ``idcode_bypass``
-     - 3,369
+     - 3,370
      - pass
-     - pass
+     - not run
    * - ``registers``
-     - 142,744
+     - 142,745
      - pass
      - pass
    * - ``meet``
-     - 25,268
+     - 25,269
      - pass
      - pass
+   * - ``tie_order``
+     - 6,357
+     - pass
+     - not run
    * - ``trst_access``
-     - 5,970
+     - 5,971
      - pass
-     - pass
+     - not run
    * - ``bus_reset_access``
-     - 32,068
+     - 32,069
      - pass
      - pass
 
