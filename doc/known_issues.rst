@@ -53,19 +53,12 @@ RTL. These rows are open:
   mutant sets it only in the cycle after a TAP access was taken, when the TAP
   port is busy. The flags never decide a choice in either design, so the
   order is APB first on a tie and the passed-over TAP request next. An eqy
-  proof (abc pdr, run by hand) found every output of the two arbiters equal.
-  ``tap_tie_order`` tests that order and passes on the mutant.
+  proof (``dv/mutants/eqy/M019/run.sh``, abc pdr) finds every output of the
+  two arbiters equal. ``tap_tie_order`` tests that order and passes on the
+  mutant.
 
 Other weaknesses
 ----------------
-
-* One run of the top-level testbench saw a staging write about 50 cycles of
-  ``clk_i`` after the power-up reset end with PSLVERR, later than the window
-  that the register section allows. Its seed was not kept, so that run was
-  never reproduced and its cause is not confirmed. The tests no longer wait
-  after a reset. Their first access starts at the end of the window of the
-  interface section, every APB transfer is judged against that window, and
-  ``first_access`` passes on six random starts.
 
 * The four-phase port request of a handshake can rise again while its
   acknowledge is still high if the handshake's allow input falls and rises
@@ -74,6 +67,18 @@ Other weaknesses
   high.
 * A timeout setting below the synchronizer depth gives one timeout pulse after
   every reset of the tile-control domain.
+* The APB and TAP error windows hold only with ``pclk_i`` no faster than
+  ``clk_i`` and TCK at most a quarter of ``clk_i``. With a faster clock a
+  request raised just after the window can reach the bus side before it has
+  seen the request line low since its reset, and it is then refused. The APB
+  testbench also runs at 2000 ps, faster than ``clk_i``, where this was not
+  seen with seed 1.
+* The APB and TAP testbenches still repeat their harness around ``cpn_top``
+  (clocks, tile acknowledges, check and finish tasks) and keep two register
+  models of their own.
+* The request and answer words of both crossings are held while their
+  handshake bit is up, but the constraints declare the three clocks
+  asynchronous and put no maximum delay on those paths.
 * A random two-state start of ``cpn_top`` cannot stand for a power-up with
   TCK stopped. A reset synchronizer output drawn low makes no falling edge, so
   the TAP flops behind it keep their drawn values until the first TCK edge,
