@@ -62,22 +62,22 @@ Proofs
      - ``SyncStages`` = 2
      - abc pdr
      - full
-     - 1.1 s
+     - 1.4 s
    * - ``cpn_handshake_timer``
      - ``SyncStages`` = 2, 16-bit timeout
      - smtbmc yices
      - full, 4-induction
-     - 1.8 s
+     - 1.7 s
    * - ``cpn_tile_ctl_rules``
      - one controller and sequencer, timeouts 2 to 5
      - abc pdr
      - full
-     - 4.0 s
+     - 4.4 s
    * - ``cpn_tile_ctl_progress``
      - one controller and sequencer, timeouts 2 to 5
      - abc pdr
      - full
-     - 28.2 s
+     - 47.3 s
 
 The times were measured by ``make formal`` on one run.
 
