@@ -212,8 +212,8 @@ its own minimum of checked captures, restored tiles or provoked errors.
        access phase, ``pslverr_o`` only with ``pready_o``
    * - permit
      - scan enable, shift and OCC request only with drain, isolation request
-       and isolation acknowledge high. Within 8 cycles of a test pulling the
-       acknowledge low this check is replaced by the next one.
+       and isolation acknowledge high. While a test pulls the acknowledge low,
+       and for 8 cycles after, only the next check applies.
    * - isolation gate
      - scan enable and shift only while the isolation acknowledge has been
        low for fewer than 5 samples, and an OCC request rises only while it
