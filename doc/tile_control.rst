@@ -184,9 +184,10 @@ meanwhile.
 
 The isolation acknowledge should stay high for as long as the permit is
 granted. If it falls, ``scan_allow_o`` falls in the cycle after the
-synchronized acknowledge and stays low until it returns, so scan enable and shift are held off, and a capture asked
-for in that time gets an error. The controller keeps the isolation request up
-and does not end the test. A capture already raised completes as usual.
+synchronized acknowledge and stays low until it returns, so scan enable and
+shift are held off, and a capture asked for in that time gets an error. The
+controller keeps the isolation request up and does not end the test. A
+capture already raised completes as usual.
 
 Timeouts and errors
 -------------------
