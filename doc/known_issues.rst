@@ -60,13 +60,16 @@ RTL. These rows are open:
 Other weaknesses
 ----------------
 
-* The four-phase port request of a handshake can rise again while its
-  acknowledge is still high if the handshake's allow input falls and rises
-  while the request is up (for the OCC request, a glitch of the isolation
-  acknowledge). The formal proof of the handshake holds only with allow held
-  high.
-* A timeout setting below the synchronizer depth gives one timeout pulse after
-  every reset of the tile-control domain.
+* Shift words that the sequencer takes while ``scan_allow_o`` is low, as
+  during a drop of the isolation acknowledge under the permit, are not applied
+  to the tile, and no error is raised unless a capture is asked for in that
+  time. The test result of that pattern is then wrong without a flag.
+* A handshake timeout that the tile controller is not waiting on in its
+  current step raises no error event: a drain acknowledge that falls during
+  Isolate or Granted, an isolation acknowledge that stays low under the permit
+  for longer than its timeout, or a stray acknowledge while the controller is
+  idle. A stray acknowledge that stays high in Idle holds off a new test
+  request, which is then neither granted nor refused.
 * The APB and TAP error windows hold only with ``pclk_i`` no faster than
   ``clk_i`` and TCK at most a quarter of ``clk_i``. With a faster clock a
   request raised just after the window can reach the bus side before it has
