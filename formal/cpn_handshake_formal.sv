@@ -23,6 +23,7 @@ module cpn_handshake_formal
   logic req_state;
   logic ack;
   logic timeout;
+  logic overdue;
 
   cpn_handshake #(
       .SyncStages(SyncStages)
@@ -37,7 +38,8 @@ module cpn_handshake_formal
       .ack_i      (ack_i),
       .req_q_o    (req_state),
       .ack_o      (ack),
-      .timeout_o  (timeout)
+      .timeout_o  (timeout),
+      .overdue_o  (overdue)
   );
 
   // The far side's ack as the block should see it, delayed by the
@@ -159,6 +161,8 @@ module cpn_handshake_formal
       assert (!timeout || filled);
       assert (!(waiting && legal) || timeout == (phase_q == PhaseW'(timeout_i)));
       assert (waiting || !timeout);
+      assert (!(waiting && legal) || overdue == (phase_q > PhaseW'(timeout_i)));
+      assert (waiting || !overdue);
       assert (!filled || ack == ack_seen);
       assert (filled || ack);
       assert (PhaseW'(u_handshake.fill_q) == PhaseW'(fill_q));
@@ -189,6 +193,10 @@ module cpn_handshake_formal
     waiting && legal |-> timeout == (phase_q == PhaseW'(timeout_i)));
   HsTimeoutWaitingSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
     timeout |-> waiting);
+  HsOverdueOnTimeSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    waiting && legal |-> overdue == (phase_q > PhaseW'(timeout_i)));
+  HsOverdueWaitingSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    overdue |-> waiting);
 `endif
 
 endmodule

@@ -6,7 +6,8 @@ module cpn_tile_ctl_formal
   import cpn_pkg::*;
 #(
     parameter int unsigned MaxTimeout = 5,
-    parameter int unsigned CaptureSlack = 3
+    parameter int unsigned CaptureSlack = 3,
+    parameter int unsigned AnswerBound = 8 * (MaxTimeout + 4)
 ) (
     input logic clk_i,
     input logic bus_rst_ni,
@@ -77,6 +78,7 @@ module cpn_tile_ctl_formal
   logic scan_active;
   logic scan_en;
   logic shift;
+  logic scan_lost;
 
   cpn_seq u_seq (
       .clk_i          (clk_i),
@@ -96,6 +98,7 @@ module cpn_tile_ctl_formal
       .abort_i        (abort_i),
       .capture_req_o  (capture_req),
       .scan_active_o  (scan_active),
+      .scan_lost_o    (scan_lost),
       .scan_en_o      (scan_en),
       .shift_o        (shift),
       .ring_step_o    (),
@@ -231,9 +234,23 @@ module cpn_tile_ctl_formal
     end
   end
 
+  // cycles that the current test request has waited for a grant or refusal
+  logic [CountW-1:0] answer_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_tile_n) begin
+    if (!rst_tile_n) begin
+      answer_wait_q <= '0;
+    end else if (!test_req_i || grant || refuse) begin
+      answer_wait_q <= '0;
+    end else if (answer_wait_q != '1) begin
+      answer_wait_q <= answer_wait_q + 1'b1;
+    end
+  end
+
   // previous cycles
   logic                  started_q;
   logic [Handshakes-1:0] port_req_q;
+  logic [Handshakes-1:0] ack_in_q;
   logic [Handshakes-1:0] ack_seen_q;
   logic                  scan_en_q;
   logic                  shift_q;
@@ -245,6 +262,7 @@ module cpn_tile_ctl_formal
   always @(posedge clk_i) begin
     started_q <= 1'b1;
     port_req_q <= port_req;
+    ack_in_q <= ack_in;
     ack_seen_q <= ack_seen;
     scan_en_q <= scan_en;
     shift_q <= shift;
@@ -279,12 +297,23 @@ module cpn_tile_ctl_formal
       assume (timeout_setting[h] >= TimeoutW'(MinTimeout));
       assume (timeout_setting[h] <= TimeoutW'(MaxTimeout));
     end
+`ifdef ANSWER
+    // Each far side moves its ack only toward the request it saw, or never
+    // again, so an ack left high from before the reset may stay high for ever.
+    if (started_q) begin
+      for (int h = 0; h < Handshakes; h++) begin
+        assume (ack_in[h] == ack_in_q[h] || ack_in[h] == port_req_q[h]);
+      end
+    end
+`endif
   end
 
   // checks for the proof
   always_comb begin
     if (checked) begin
-`ifdef RULES
+`ifdef ANSWER
+      assert (answer_wait_q <= CountW'(AnswerBound));
+`elsif RULES
       assert (!scan_en || iso_req);
       assert (!shift || iso_req);
       assert (!scan_en_q || iso_req);

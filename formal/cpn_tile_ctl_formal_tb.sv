@@ -25,6 +25,7 @@ module cpn_tile_ctl_formal_tb;
   int unsigned glitches;
   int unsigned timeouts;
   int unsigned resets;
+  int unsigned scan_losses;
 
   cpn_tile_ctl_formal u_harness (
       .clk_i          (clk),
@@ -69,11 +70,13 @@ module cpn_tile_ctl_formal_tb;
     end
 
     // the isolation ack drops for a few cycles, mostly while a capture waits
+    // or is about to be asked for
     if (glitch_left > 0) begin
       glitch_left--;
       ack[Iso] = (glitch_left == 0);
     end else if (ack[Iso] && u_harness.iso_req &&
-                 ($urandom_range(u_harness.occ_req ? 6 : 400) == 0)) begin
+                 ($urandom_range((u_harness.occ_req || u_harness.u_seq.state_q == 3'd3) ? 6 : 400)
+                  == 0)) begin
       glitch_left = $urandom_range(4, 1);
       ack[Iso] = 1'b0;
     end
@@ -87,6 +90,7 @@ module cpn_tile_ctl_formal_tb;
       capture_errors += u_harness.capture_err;
       glitches += u_harness.occ_req && u_harness.iso_req && !ack[Iso];
       timeouts += $countones(u_harness.timeout);
+      scan_losses += u_harness.scan_lost;
     end
   end
 
@@ -116,7 +120,8 @@ module cpn_tile_ctl_formal_tb;
         word.mode = ModeStream;
         word.mask_reload = 1'b0;
         word.data = ShiftWordW'($urandom);
-        if ($urandom_range(test_req ? 1500 : 100) == 0) begin
+        // a test in error is ended soon, as by a layout that turns the core off
+        if ($urandom_range(!test_req ? 100 : (u_harness.u_seq.state_q == 3'd5) ? 20 : 1500) == 0) begin
           if (!test_req) begin
             test_req = 1'b1;
           end else begin
@@ -163,6 +168,7 @@ module cpn_tile_ctl_formal_tb;
     glitches = 0;
     timeouts = 0;
     resets = 0;
+    scan_losses = 0;
     repeat (6) @(posedge clk);
     #1 bus_rst_n = 1'b1;
     tile_rst_n = 1'b1;
@@ -191,12 +197,13 @@ module cpn_tile_ctl_formal_tb;
       end
     end
 
-    if (grants == 0 || captures == 0 || capture_errors == 0 || glitches == 0 || timeouts == 0) begin
-      $display("TEST cpn_tile_ctl_formal FAIL too little traffic: %0d grants, %0d captures, %0d capture errors, %0d isolation drops under an OCC request, %0d timeouts, %0d resets",
-               grants, captures, capture_errors, glitches, timeouts, resets);
+    if (grants == 0 || captures == 0 || capture_errors == 0 || glitches == 0 || timeouts == 0 ||
+        scan_losses == 0) begin
+      $display("TEST cpn_tile_ctl_formal FAIL too little traffic: %0d grants, %0d captures, %0d capture errors, %0d isolation drops under an OCC request, %0d timeouts, %0d resets, %0d scan losses",
+               grants, captures, capture_errors, glitches, timeouts, resets, scan_losses);
     end else begin
-      $display("TEST cpn_tile_ctl_formal PASS %0d grants, %0d captures, %0d capture errors, %0d isolation drops under an OCC request, %0d timeouts, %0d resets",
-               grants, captures, capture_errors, glitches, timeouts, resets);
+      $display("TEST cpn_tile_ctl_formal PASS %0d grants, %0d captures, %0d capture errors, %0d isolation drops under an OCC request, %0d timeouts, %0d resets, %0d scan losses",
+               grants, captures, capture_errors, glitches, timeouts, resets, scan_losses);
     end
     $finish;
   end

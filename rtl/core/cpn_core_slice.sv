@@ -77,6 +77,7 @@ module cpn_core_slice
   logic                        node_grant;
   logic                        test_running_q;
   logic                        grant_lost_q;
+  logic                        scan_lost;
   logic                        node_refuse;
   logic                        node_idle;
 
@@ -157,7 +158,7 @@ module cpn_core_slice
       .test_req_i    (test_req_o),
       .grant_i       (grant_i),
       .refuse_i      (refuse_i),
-      .capture_err_i (capture_err_i),
+      .capture_err_i (capture_err_i || scan_lost),
       .word_o        (lbist_word),
       .word_valid_o  (lbist_word_valid),
       .word_ready_i  (word_ready),
@@ -221,6 +222,7 @@ module cpn_core_slice
       .abort_i        (grant_lost_q),
       .capture_req_o  (capture_req_o),
       .scan_active_o  (scan_active_o),
+      .scan_lost_o    (scan_lost),
       .scan_en_o      (scan_en_o),
       .shift_o        (shift_o),
       .ring_step_o    (ring_step),
@@ -296,7 +298,7 @@ module cpn_core_slice
       .result_fail_o     (result_fail),
       .compacted_o       (compacted),
       .mismatch_o        (mismatch),
-      .fail_set_i        (refused_q || grant_lost_q),
+      .fail_set_i        (refused_q || grant_lost_q || (scan_lost && !lbist_owned)),
       .fail_clear_i      (fail_clear_i),
       .fail_o            (fail_o)
   );
@@ -419,6 +421,7 @@ module cpn_core_slice
               capture_req_o && !capture_done_i && !capture_err_i |=> capture_req_o, clk_i,
               rst_ni && rst_sync_ni)
   `CPN_ASSERT(SliceScanAllowed, !$past(scan_allow_i) |-> !scan_en_o && !shift_o, clk_i, rst_ni)
+  `CPN_ASSERT(SliceScanLostFails, scan_lost && !lbist_owned |=> fail_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponsePerWord, resp_valid |-> owed_q != '0, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponseBound, owed_q <= OwedW'(RespDepth), clk_i, rst_ni)
   `CPN_ASSERT(SliceWordHold, node_word_valid && !node_word_ready |=> node_word_valid && $stable

@@ -31,6 +31,7 @@ module cpn_seq
     input  logic abort_i,
     output logic capture_req_o,
     output logic scan_active_o,
+    output logic scan_lost_o,
 
     // scan port
     output logic scan_en_o,
@@ -192,6 +193,7 @@ module cpn_seq
   // scan enable and capture
   logic [SettleW-1:0] rise_wait;
   logic               scan_en_next;
+  logic               scan_lost;
 
   // Scan enable is already up in the first Rise cycle and a shift leaves the
   // cycle after its handshake, so Rise counts one cycle less than the settle.
@@ -265,6 +267,11 @@ module cpn_seq
   // covers the last shift of a pattern and a marker right behind a shift.
   assign scan_en_next = (state_d == StRise) || (state_d == StShift) || shift_fire;
 
+  // Scan enable or a shift that the permit's scan allow holds off cannot be
+  // applied to the tile as the stream meant, so the test ends with an error.
+  assign scan_lost = scan_en_next && !scan_allow_i;
+  assign scan_lost_o = scan_lost;
+
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,7 +282,7 @@ module cpn_seq
       fresh_q <= 1'b1;
       owed_q  <= '0;
     end else begin
-      state_q <= state_d;
+      state_q <= scan_lost ? StError : state_d;
       wait_q  <= wait_d;
       phase_q <= phase_d;
       index_q <= index_d;
@@ -411,6 +418,26 @@ module cpn_seq
   `CPN_ASSERT(SeqCaptureState, capture_req_q == (state_q == StCapture), clk_i,
               rst_ni && rst_sync_ni)
   `CPN_ASSERT(SeqNoShiftInError, state_q == StError |-> !shift_fire && !scan_en_next, clk_i, rst_ni)
+  `CPN_ASSERT(SeqScanLostIsError, scan_lost |=> state_q == StError, clk_i, rst_ni)
+  `CPN_ASSERT(SeqScanPortAsWanted, state_q != StError |-> scan_en_o == $past(scan_en_next) &&
+              shift_o == $past(shift_fire), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  logic [SettleW:0] port_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_run_q <= '0;
+    end else if (!scan_en_o) begin
+      port_run_q <= '0;
+    end else if (port_run_q != '1) begin
+      port_run_q <= port_run_q + 1'b1;
+    end
+  end
+`endif
+
+  `CPN_ASSERT(SeqShiftSettledAtPort, shift_o |-> scan_en_o && port_run_q >= (SettleW + 1)'(rise_wait),
+              clk_i, rst_ni)
 
   initial begin
     assert (RespDepth >= 5)

@@ -18,7 +18,8 @@ module cpn_handshake
 
     output logic req_q_o,
     output logic ack_o,
-    output logic timeout_o
+    output logic timeout_o,
+    output logic overdue_o
 );
 
   localparam int unsigned FillW = $clog2(SyncStages + 1);
@@ -115,6 +116,7 @@ module cpn_handshake
   end
 
   assign timeout_o = filled & waiting & ~expired_q & due;
+  assign overdue_o = waiting & expired_q;
 
   assign req_o = port_req_q;
   assign req_q_o = req_q;
@@ -126,5 +128,6 @@ module cpn_handshake
               rst_ni && port_rst_ni)
   `CPN_ASSERT(HsTimerBound, waiting && !expired_q |-> wait_count_q <= timeout_i, clk_i, rst_ni)
   `CPN_ASSERT(HsTimeoutOnce, timeout_o |=> !timeout_o, clk_i, rst_ni)
+  `CPN_ASSERT(HsOverdueAfterTimeout, $rose(overdue_o) |-> $past(timeout_o), clk_i, rst_ni)
 
 endmodule

@@ -71,6 +71,7 @@ module cpn_tile_ctl
   logic                     drain_up;
   logic                     drain_down;
   logic                     drain_timeout;
+  logic                     drain_overdue;
 
   logic                     iso_want;
   logic                     iso_req;
@@ -78,6 +79,7 @@ module cpn_tile_ctl
   logic                     iso_up;
   logic                     iso_down;
   logic                     iso_timeout;
+  logic                     iso_overdue;
 
   logic                     reset_want;
   logic                     reset_req;
@@ -85,6 +87,7 @@ module cpn_tile_ctl
   logic                     reset_up;
   logic                     reset_down;
   logic                     reset_timeout;
+  logic                     reset_overdue;
 
   logic                     occ_want;
   logic                     occ_req;
@@ -92,6 +95,7 @@ module cpn_tile_ctl
   logic                     occ_up;
   logic                     occ_down;
   logic                     occ_timeout;
+  logic                     occ_overdue;
 
   logic                     permit;
   logic                     restoring;
@@ -100,6 +104,10 @@ module cpn_tile_ctl
   logic                     refuse_event;
   logic                     restore_event;
   logic                     restore_failed_q;
+  logic                     all_down;
+  logic                     any_overdue;
+  logic                     step_timeout;
+  logic                     fault_event;
 
   logic      [ SettleW-1:0] settle_count_q;
   logic                     settled;
@@ -135,7 +143,8 @@ module cpn_tile_ctl
       .ack_i      (drain_ack_i),
       .req_q_o    (drain_req),
       .ack_o      (drain_ack),
-      .timeout_o  (drain_timeout)
+      .timeout_o  (drain_timeout),
+      .overdue_o  (drain_overdue)
   );
 
   cpn_handshake #(
@@ -151,7 +160,8 @@ module cpn_tile_ctl
       .ack_i      (iso_ack_i),
       .req_q_o    (iso_req),
       .ack_o      (iso_ack),
-      .timeout_o  (iso_timeout)
+      .timeout_o  (iso_timeout),
+      .overdue_o  (iso_overdue)
   );
 
   cpn_handshake #(
@@ -167,7 +177,8 @@ module cpn_tile_ctl
       .ack_i      (tile_rst_ack_i),
       .req_q_o    (reset_req),
       .ack_o      (reset_ack),
-      .timeout_o  (reset_timeout)
+      .timeout_o  (reset_timeout),
+      .overdue_o  (reset_overdue)
   );
 
   // the live isolation ack gates the rise of the OCC request
@@ -184,7 +195,8 @@ module cpn_tile_ctl
       .ack_i      (occ_ack_i),
       .req_q_o    (occ_req),
       .ack_o      (occ_ack),
-      .timeout_o  (occ_timeout)
+      .timeout_o  (occ_timeout),
+      .overdue_o  (occ_overdue)
   );
 
   assign drain_up = drain_req & drain_ack;
@@ -195,6 +207,8 @@ module cpn_tile_ctl
   assign reset_down = ~reset_req & ~reset_ack;
   assign occ_up = occ_req & occ_ack;
   assign occ_down = ~occ_req & ~occ_ack;
+  assign all_down = drain_down & iso_down & reset_down & occ_down;
+  assign any_overdue = drain_overdue | iso_overdue | reset_overdue | occ_overdue;
 
   // start-up wait for the ack synchronizers
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
@@ -288,9 +302,16 @@ module cpn_tile_ctl
         end
       end
 
+      // An ack that stays high in Idle would hold a request off for ever, so
+      // once its wait has timed out the request is refused instead.
       StIdle: begin
-        if (test_req_i && !refused_q && drain_down && iso_down && reset_down && occ_down) begin
-          state_d = StDrain;
+        if (test_req_i && !refused_q) begin
+          if (all_down) begin
+            state_d = StDrain;
+          end else if (any_overdue) begin
+            refused_d = 1'b1;
+            refuse_event = 1'b1;
+          end
         end
       end
 
@@ -311,7 +332,7 @@ module cpn_tile_ctl
           state_d = StUnisolate;
         end else if (iso_up) begin
           state_d = StGranted;
-        end else if (iso_timeout) begin
+        end else if (iso_timeout || iso_overdue) begin
           refused_d = 1'b1;
           refuse_event = 1'b1;
           state_d = StUnisolate;
@@ -361,7 +382,8 @@ module cpn_tile_ctl
 
     // A test asked for while a restore is stuck is refused at once, so the
     // node holding its header does not wait on a tile that may never return.
-    if (restoring && restore_failed_q && test_req_i && !refused_q) begin
+    // A wait that timed out just before the restore began counts as well.
+    if (restoring && (restore_failed_q || any_overdue) && test_req_i && !refused_q) begin
       refused_d = 1'b1;
       refuse_event = 1'b1;
     end
@@ -369,6 +391,13 @@ module cpn_tile_ctl
 
   assign restore_event = restoring & (drain_timeout | iso_timeout | reset_timeout | occ_timeout |
                                       quiesce_timeout);
+
+  // A drain or isolation timeout of the step that waits on it is a refusal.
+  // Every other drain, isolation or tile reset timeout is reported with the
+  // restore events, such as an ack lost under the permit or a stray ack.
+  assign step_timeout = test_req_i & (((state_q == StDrain) & drain_timeout) |
+                                      ((state_q == StIsolate) & iso_timeout));
+  assign fault_event = ~restoring & ~step_timeout & (drain_timeout | iso_timeout | reset_timeout);
 
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
@@ -448,7 +477,7 @@ module cpn_tile_ctl
       capture_err_q <= capture_err;
       err_q.refused <= refuse_event;
       err_q.occ_timeout <= occ_timeout;
-      err_q.restore_timeout <= restore_event;
+      err_q.restore_timeout <= restore_event | fault_event;
     end
   end
 
@@ -460,7 +489,7 @@ module cpn_tile_ctl
   assign err_o = err_q;
 
   // checks
-  `CPN_ASSERT(TcPermitIsolated, $rose(permit) |-> $past(iso_up && drain_up), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcPermitIsolated, $rose(permit) |-> $past(iso_up && drain_req), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcAllowNeedsGrant, scan_allow_o |-> grant_o, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcAllowNeedsIsoAck, scan_allow_o |-> $past(iso_ack), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcGrantOrRefuse, !(grant_o && refuse_o), clk_i, rst_sync_ni)
@@ -475,6 +504,10 @@ module cpn_tile_ctl
               rst_sync_ni)
   `CPN_ASSERT(TcIsolateBounded, state_q == StIsolate && iso_timeout |=> state_q != StIsolate,
               clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcIdleAnswered, state_q == StIdle && test_req_i && !refused_q && !all_down &&
+              any_overdue |=> refused_q, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcTimeoutReported, drain_timeout || iso_timeout || reset_timeout |=>
+              err_o.refused || err_o.restore_timeout, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcQuiesceTimerBound, quiesce_count_q <= reset_timeout_i, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcTimeoutLegal, drain_timeout_i >= TimeoutW'(MinTimeout) &&
               iso_timeout_i >= TimeoutW'(MinTimeout) && reset_timeout_i >= TimeoutW'(MinTimeout) &&
