@@ -261,10 +261,12 @@ States
      - high
      - taken in the last counted cycle
      - settle counted: Shift. Last shift word: Fall. End marker: Idle.
+       Scan held off: Error.
    * - Shift
      - high
      - taken
-     - last shift word of a pattern: Fall. End marker: Idle.
+     - last shift word of a pattern: Fall. End marker: Idle. Scan held off:
+       Error.
    * - Fall
      - low after the last shift
      - wait
@@ -305,8 +307,10 @@ Scan port timing
 
 ``scan_en_o`` and ``shift_o`` leave from the last register before the port,
 and that register takes ``scan_allow_i`` as a gate. A cycle with
-``scan_allow_i`` low is followed by a cycle with both outputs low. The gate
-acts only on the outputs, so the sequencer goes on as if allowed.
+``scan_allow_i`` low is followed by a cycle with both outputs low. Scan enable
+or a shift held off by the gate is an error of the test (see Scan held off),
+so outside the error state both outputs always show what the sequencer
+wanted in the cycle before.
 ``scan_in_o`` leaves from the decompressor's chain-input register, which follows
 the ring state, so it changes after every init or shift word and only its value
 in a shift cycle matters.
@@ -468,6 +472,12 @@ Assertions
      - the capture request stays up until done or error
    * - ``SliceScanAllowed``
      - no scan enable or shift pulse in the cycle after ``scan_allow_i`` is low
+   * - ``SeqScanLostIsError``, ``SeqScanPortAsWanted``, ``SliceScanLostFails``
+     - scan held off by the gate moves the sequencer to Error and sets
+       ``fail_o`` outside LBIST, and otherwise the port follows the sequencer
+   * - ``SeqShiftSettledAtPort``
+     - ``scan_en_o`` high for at least ``max(S, 1)`` cycles when ``shift_o``
+       is high
    * - ``SliceResponsePerWord``, ``SliceResponseBound``
      - a response only for a taken word, never more owed than queue entries
    * - ``CompactorTagToResponse``, ``CompactorResponseFromTag``
@@ -490,5 +500,32 @@ test as after a capture timeout: the sticky fail flag is set, the sequencer
 enters its error state, raises no scan enable, shift or capture again, and
 returns a zero out word for every shift word until the end marker of a layout
 that turns the core off. A core that is joining and has not had the permit is
-not affected, and an LBIST run that loses the permit ends at its next capture,
-which the controller answers with an error.
+not affected. An LBIST run that loses the permit while it shifts ends at once
+(see Scan held off), and one that loses it between shifts ends at its next
+capture, which the controller answers with an error.
+
+Scan held off
+-------------
+
+The sequencer wants scan enable in every cycle whose next state is Rise or
+Shift and in every cycle in which it takes a shift word. If ``scan_allow_i`` is
+low in such a cycle, scan enable or a shift cannot reach the tile, and the
+tile's chains may no longer follow the stream. This happens when the tile's
+isolation acknowledge falls under the permit outside a capture window, and
+just before the loss of the permit is seen. The test then ends with an error
+on the next edge, whatever the state would otherwise have been.
+
+* The sequencer enters its error state, as after a capture error, and answers
+  every later word with a zero word until an end marker.
+* In a stream test the sticky fail flag is set one cycle later, so the core's
+  compare result never reads as a pass.
+* In an LBIST run the LBIST controller is told in the same cycle, as for a
+  capture error, so the run ends with pass low.
+
+A shift word taken in the cycle of the drop still gets a response from the
+compactor, formed from tails that were not shifted, and the fail flag covers
+it. A drop of scan allow while scan enable is low anyway (in Idle, Fall,
+Capture or Error) costs nothing, so a drop inside a capture window is harmless
+only if scan allow is high again in the cycle of ``capture_done_i``. Because
+every cycle with scan enable wanted needs scan allow, a shift that is taken
+always reaches the port with a scan enable that has settled.

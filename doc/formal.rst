@@ -78,6 +78,12 @@ Proofs
      - abc pdr
      - full
      - 47.3 s
+   * - ``cpn_tile_ctl_answer``
+     - one controller and sequencer, timeouts 2 to 5, acknowledges that
+       move only toward their request or stay
+     - abc pdr
+     - full
+     - not yet measured
 
 The times were measured by ``make formal`` on one run.
 
@@ -233,17 +239,28 @@ reset.
    * - capture answered
      - outside a reset of the controller, a capture request stays high for at
        most ``2T + 3`` cycles, where ``T`` is the OCC timeout
+   * - test request answered
+     - outside a reset of the controller, a test request waits at most 72
+       cycles for ``grant_o`` or ``refuse_o``, with timeouts up to 5 cycles
 
-The first four properties form the ``rules`` task and the last two the
-``progress`` task.
+The first four properties form the ``rules`` task and the next two the
+``progress`` task. The last forms the ``answer`` task, in which each
+acknowledge may change only toward the request the far side saw in the cycle
+before, or never again. An acknowledge may thus stay high from before a reset
+for ever, or never answer, but it cannot toggle on its own, because a far side
+that toggles its acknowledge can keep a wait from ever timing out.
 
 Not proved
 ----------
 
 - Tile controller timeouts above 5 cycles and a settle time that changes
   during a test.
-- That every timeout raises an error event. A timeout of a handshake that the
-  controller is not waiting on in its current step is not reported.
+- That every timeout raises an error event. The simulation assertion
+  ``TcTimeoutReported`` checks it for drain, isolation and tile reset
+  timeouts.
+- That a test request is answered when an acknowledge toggles on its own
+  without ever staying high or low for longer than its timeout. The
+  controller can then wait in Idle or in the release without bound.
 - Larger sizes, other word types and other ``SyncStages`` values.
 - Progress of the FIFO and skid buffer beyond the flags: that a stored word
   leaves once the sink is ready follows from the valid flag but is not stated

@@ -121,7 +121,8 @@ Test sequence
    * - Idle
      - every request low
      - ``test_req_i`` is high, no refusal is held, and every handshake is
-       idle (request and synchronized acknowledge low)
+       idle (request and synchronized acknowledge low). A request that finds
+       an acknowledge whose wait has timed out is refused instead.
    * - Drain
      - raises ``drain_req_o``
      - the drain acknowledge arrives
@@ -148,6 +149,10 @@ Test sequence
 If ``test_req_i`` falls before the permit, the controller releases what it
 has raised (isolation first, then drain) without a tile reset, because the
 tile has seen no scan activity.
+
+The permit needs the drain request up and the isolation handshake complete. A
+drain acknowledge that falls after the drain step does not hold the permit off
+or end the test, and it is reported as described under Timeouts and errors.
 
 The slice asks for a test while a layout names the core or while it still
 owns a stream test, so ``test_req_i`` falls only once the slice has drained.
@@ -187,7 +192,11 @@ granted. If it falls, ``scan_allow_o`` falls in the cycle after the
 synchronized acknowledge and stays low until it returns, so scan enable and
 shift are held off, and a capture asked for in that time gets an error. The
 controller keeps the isolation request up and does not end the test. A
-capture already raised completes as usual.
+capture already raised completes as usual. The core slice ends its test with
+an error if its sequencer wants scan enable in a cycle with ``scan_allow_o``
+low (see the Core slice document), so a drop never changes a test result
+silently. A drop that lasts longer than the isolation timeout also raises the
+restore timeout event.
 
 Timeouts and errors
 -------------------
@@ -215,15 +224,42 @@ Timeouts and errors
        check
      - that handshake's timeout
      - restore timeout event
+   * - drain acknowledge fallen in Isolate or Granted, isolation acknowledge
+       fallen in Granted
+     - that handshake's timeout
+     - restore timeout event. The test goes on.
+   * - an acknowledge that rises in Idle, or a tile reset acknowledge that
+       rises in Drain, Isolate or Granted
+     - that handshake's timeout
+     - restore timeout event (OCC timeout event for the OCC acknowledge).
+       While the acknowledge stays high, a test request in Idle is refused.
 
 A restore that has timed out keeps waiting, so the tile stays isolated until
-the missing acknowledge arrives. While it waits, a test request is refused at
+the missing acknowledge arrives. While it waits, or while any handshake wait
+that has timed out is still open during the restore (as after a drain timeout
+in the cycle in which ``test_req_i`` falls), a test request is refused at
 once, so the node holding the core's DATA header does not wait on a tile that
 may never return. ``refuse_o`` stays high until ``test_req_i`` falls, and
 ``grant_o`` and ``refuse_o`` are never high together.
 
+Every drain, isolation and tile reset timeout raises an event. It is the
+refused event when the timeout refuses the test in the step that waits on it,
+and the restore timeout event otherwise. An isolation acknowledge that timed
+out high before Isolate refuses the test on entry to Isolate. Every OCC timeout raises the OCC timeout event, and one
+during the restore raises the restore timeout event as well.
+
+An acknowledge that stays high in Idle would otherwise hold a test request off
+for ever, while stage A of the node holds the applying header. Once that
+acknowledge's wait has timed out, a test request in Idle is refused. The
+refused event follows two cycles after the timeout, and ``refuse_o`` rises a
+cycle later. A request made before the timeout waits for it, so with an
+acknowledge stuck high the request is refused no later than ``T + 4`` cycles
+after its wait began, where ``T`` is that handshake's timeout. An
+acknowledge that falls before its timeout lets the request go on to Drain.
+
 The error events set the ``REFUSED``, ``OCC_TIMEOUT`` and ``RESTORE_TIMEOUT``
-bits of the core's ``CORE_STATUS`` register.
+bits of the core's ``CORE_STATUS`` register. No bit of its own reports a lost
+or stray acknowledge outside the restore, so those set ``RESTORE_TIMEOUT``.
 
 Resets
 ------
