@@ -381,15 +381,19 @@ egress never stalled.
      - register access after each reset, power-up, interface section
        (Register access near a reset)
    * - ``iso_ack_glitch``
-     - during each of eight captures of both cores, the isolation acknowledge
-       is pulled low for 1 to 12 cycles from 0 to 10 cycles after the OCC
-       request rose. The isolation request must stay high, the port checks of
-       the isolation gate and of the synchronized four-phase pairs apply, each
-       capture happens exactly once at its shift count, and every egress bit
-       is checked. At least one glitch must cover the rise of the OCC
-       acknowledge.
+     - in six captures of core 0 and nine of core 1, the isolation
+       acknowledge is pulled low for 1 or 2 cycles in the cycle of the OCC
+       request's rise or the next, and each capture happens exactly once at
+       its shift count with every egress bit checked. Then, in the next
+       capture of core 0, it is pulled low for 30 cycles from 2 cycles after
+       the request rose, over the rise of the OCC acknowledge and the cycles in
+       which the slice wants scan enable again. That capture happens once,
+       core 0's test ends with an error (fail flag, no further shift, scan
+       enable low), and core 1 is checked bit for bit. The isolation request
+       must stay high in every glitch, and the port checks of the isolation
+       gate and of the synchronized four-phase pairs apply throughout.
      - OCC request with the isolation acknowledge glitching, tile control
-       (Captures)
+       (Captures), core slice (Scan held off)
    * - ``drain_timeout_queued``
      - core 1 runs a stream test with mask reload, and the CONFIG and DATA
        that add core 0 arrive while core 1 is in the shift words of its fourth

@@ -423,44 +423,72 @@
       for (int c = 0; c < num_cores; c++) expect_captures(c, 2);
     endtask
 
-    // Pulls the isolation acknowledge of a core low during each of its captures, from a
-    // random cycle after the OCC request rose, and counts the glitches that covered the
-    // rise of the OCC acknowledge.
-    task glitch_captures(int unsigned core, int unsigned captures, ref int unsigned glitches,
-                         ref int unsigned over_ack);
-      int unsigned waited;
-      int unsigned length;
-      bit ack_rose;
+    int unsigned waited_for_occ;
+
+    task wait_occ_request(int unsigned core);
+      waited_for_occ = 0;
+      while (!vif.occ_req[core] && waited_for_occ < 40000) begin
+        @(posedge vif.clk);
+        waited_for_occ++;
+      end
+    endtask
+
+    // Pulls the isolation acknowledge of a core low for 1 or 2 cycles, in the cycle or the
+    // one after the OCC request of a capture rose. The OCC clock model needs at least 6
+    // cycles of clk_i to answer, and the slice wants scan enable again only once the
+    // synchronized answer is back, so scan allow has returned by then and the test goes on.
+    task glitch_captures(int unsigned core, int unsigned captures, ref int unsigned glitches);
       for (int capture = 0; capture < captures; capture++) begin
-        waited = 0;
-        while (!vif.occ_req[core] && waited < 40000) begin
-          @(posedge vif.clk);
-          waited++;
-        end
+        wait_occ_request(core);
         if (!vif.occ_req[core]) return;
-        wait_cycles(random_range(0, 10));
+        wait_cycles(random_range(0, 1));
         #(real'(random_range(100, 2400)) / 1000.0);
-        length = random_range(1, 12);
-        ack_rose = 1'b0;
         iso_ack_drop[core] = 1'b1;
-        for (int i = 0; i < length; i++) begin
-          @(posedge vif.clk);
-          if (!vif.iso_req[core]) check_fail($sformatf("core %0d isolation request fell in a glitch", core));
-          if (vif.occ_req[core] && vif.occ_ack[core]) ack_rose = 1'b1;
-        end
+        wait_cycles(random_range(1, 2));
         #(real'(random_range(100, 2400)) / 1000.0);
         iso_ack_drop[core] = 1'b0;
-        glitches++;
-        if (ack_rose) over_ack++;
+        if (!vif.iso_req[core]) check_fail($sformatf("core %0d isolation request fell in a glitch", core));
+        if (vif.occ_req[core] && !vif.occ_ack[core]) glitches++;
         while (vif.occ_req[core]) @(posedge vif.clk);
       end
+    endtask
+
+    // A glitch over the rise of the OCC acknowledge, lasting into the cycles in which the
+    // slice wants scan enable again. The capture completes once, the request stays up until
+    // its acknowledge, and the core's test ends with an error: the fail flag is set and the
+    // tile sees no further shift until the layout turns the core off.
+    task glitch_over_acknowledge(int unsigned core, output bit over_ack, output longint shifts);
+      int unsigned captures;
+      over_ack = 1'b0;
+      wait_occ_request(core);
+      if (!vif.occ_req[core]) return;
+      captures = tile_captures[core];
+      wait_cycles(2);
+      #(real'(random_range(100, 2400)) / 1000.0);
+      // the chains are not predicted from here, and the capture under way is taken as it comes
+      model.core[core].blind = 1'b1;
+      model.core[core].lenient_capture = 1'b1;
+      iso_ack_drop[core] = 1'b1;
+      for (int i = 0; i < 30; i++) begin
+        @(posedge vif.clk);
+        if (!vif.iso_req[core]) check_fail($sformatf("core %0d isolation request fell in a glitch", core));
+        if (vif.occ_req[core] && vif.occ_ack[core]) over_ack = 1'b1;
+      end
+      #(real'(random_range(100, 2400)) / 1000.0);
+      iso_ack_drop[core] = 1'b0;
+      while (vif.occ_req[core] || vif.occ_ack[core]) @(posedge vif.clk);
+      require(tile_captures[core] == captures + 1,
+              $sformatf("core %0d made %0d captures under the long glitch, 1 expected", core,
+                        tile_captures[core] - captures));
+      shifts = tile_shifts[core];
     endtask
 
     // isolation acknowledge glitches inside capture windows of both cores
     task test_iso_ack_glitch();
       int unsigned glitches[MaxCores];
-      int unsigned over_ack[MaxCores];
       int unsigned captures[MaxCores];
+      bit over_ack;
+      longint shifts_after;
       ready_percent = 85;
       start_link();
       layout_now = spread_layout(4'd1, ModeStream, 1'b1, 24, 8);
@@ -468,33 +496,37 @@
       if (num_cores >= 2) layout_now.field[1].width = 48;
       if (num_cores >= 2) layout_now.field[1].offset = 40;
       layout_now.frame_words = (num_cores >= 2) ? 3 : 1;
-      new_streams(layout_now, 8);
+      new_streams(layout_now, 10);
       for (int c = 0; c < num_cores; c++) begin
         glitches[c] = 0;
-        over_ack[c] = 0;
         captures[c] = tile_captures[c];
       end
       send_config(layout_now);
       send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 6);
-      for (int c = 0; c < num_cores && c < 2; c++) begin
-        fork
-          automatic int unsigned core = c;
-          glitch_captures(core, 8, glitches[core], over_ack[core]);
-        join_none
-      end
-      wait fork;
+      fork
+        begin
+          glitch_captures(0, 6, glitches[0]);
+          glitch_over_acknowledge(0, over_ack, shifts_after);
+        end
+        if (num_cores >= 2) glitch_captures(1, 9, glitches[1]);
+      join
+      wait_egress_idle(100000);
+      require(tile_shifts[0] == shifts_after, "core 0 shifted after the test ended with an error");
+      require(!vif.scan_en[0], "core 0 scan enable high after the test ended with an error");
+      model.core[0].in_error = 1'b1;
+      model.core[0].fail = 1'b1;
       stop_all(4'd2);
       finish_model();
       check_registers();
       for (int c = 0; c < num_cores && c < 2; c++) begin
-        $display("core %0d: %0d glitches in capture windows, %0d over the OCC acknowledge, %0d captures",
-                 c, glitches[c], over_ack[c], tile_captures[c] - captures[c]);
-        require(glitches[c] >= 6, $sformatf("core %0d: only %0d glitches", c, glitches[c]));
-        expect_captures(c, 8);
+        $display("core %0d: %0d short glitches inside capture windows, %0d captures",
+                 c, glitches[c], tile_captures[c] - captures[c]);
+        require(glitches[c] >= 5, $sformatf("core %0d: only %0d short glitches", c, glitches[c]));
         expect_restored(c);
       end
-      require(over_ack[0] + over_ack[num_cores > 1 ? 1 : 0] > 0,
-              "no glitch covered the rise of an OCC acknowledge");
+      expect_captures(0, 6);
+      if (num_cores >= 2) expect_captures(1, 9);
+      require(over_ack, "the long glitch did not cover the rise of the OCC acknowledge");
     endtask
 
     // longest run of cycles in which the ingress held a word back
