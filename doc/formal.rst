@@ -79,7 +79,7 @@ Proofs
      - full
      - 47.3 s
    * - ``cpn_tile_ctl_answer``
-     - one controller and sequencer, timeouts 2 to 5, acknowledges that
+     - one controller and sequencer, timeouts 2 to 3, acknowledges that
        move only toward their request or stay
      - abc pdr
      - full
@@ -240,8 +240,8 @@ reset.
      - outside a reset of the controller, a capture request stays high for at
        most ``2T + 3`` cycles, where ``T`` is the OCC timeout
    * - test request answered
-     - outside a reset of the controller, a test request waits at most 72
-       cycles for ``grant_o`` or ``refuse_o``, with timeouts up to 5 cycles
+     - outside a reset of the controller, a test request waits at most 56
+       cycles for ``grant_o`` or ``refuse_o``, with timeouts up to 3 cycles
 
 The first four properties form the ``rules`` task and the next two the
 ``progress`` task. The last forms the ``answer`` task, in which each
