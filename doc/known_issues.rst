@@ -6,7 +6,14 @@ Each item names a failing test, a missed target or a feature not yet built, with
 Failing tests
 -------------
 
-No test of the regression list fails at present.
+* ``top_iso_ack_glitch_s1_c2`` fails with zero out words of a core after a
+  long glitch. Its glitches of up to 12 cycles over the rise of the OCC
+  acknowledge can keep scan allow low into the cycle in which the capture
+  ends and the sequencer wants scan enable again. The core's test then ends
+  with an error (see Core slice, Scan held off), which the test
+  does not expect. The test is being brought in line with that rule.
+* ``top_iso_ack_glitch_s2_c2`` fails for the same reason.
+* ``vl_top_iso_ack_glitch_c2`` fails for the same reason.
 
 Features not yet complete
 -------------------------
@@ -60,16 +67,17 @@ RTL. These rows are open:
 Other weaknesses
 ----------------
 
-* Shift words that the sequencer takes while ``scan_allow_o`` is low, as
-  during a drop of the isolation acknowledge under the permit, are not applied
-  to the tile, and no error is raised unless a capture is asked for in that
-  time. The test result of that pattern is then wrong without a flag.
-* A handshake timeout that the tile controller is not waiting on in its
-  current step raises no error event: a drain acknowledge that falls during
-  Isolate or Granted, an isolation acknowledge that stays low under the permit
-  for longer than its timeout, or a stray acknowledge while the controller is
-  idle. A stray acknowledge that stays high in Idle holds off a new test
-  request, which is then neither granted nor refused.
+* No top-level test covers the error of a core whose scan is held off by a
+  drop of the isolation acknowledge during its shift words, or the refusal of
+  a test request behind an acknowledge stuck high. Both rules are built and
+  are checked by assertions, the tile controller's simulation bench and the
+  ``cpn_tile_ctl_answer`` proof only.
+* Lost and stray acknowledges outside the restore set ``RESTORE_TIMEOUT``,
+  because the status register has no bit of its own for them. The register
+  section still describes that bit as a timeout of the restore sequence only.
+* A far side that toggles an acknowledge on its own, without ever holding it
+  past its timeout, can keep a test request waiting without bound in Idle or
+  in the release, because no single wait then times out.
 * The APB and TAP error windows hold only with ``pclk_i`` no faster than
   ``clk_i`` and TCK at most a quarter of ``clk_i``. With a faster clock a
   request raised just after the window can reach the bus side before it has
