@@ -42,50 +42,51 @@ Proofs
      - ``Depth`` = 3, 2-bit words
      - abc pdr
      - full
-     - 7.5 s
+     - 4.9 s
    * - ``cpn_fifo_depth4``
      - ``Depth`` = 4, 2-bit words
      - abc pdr
      - full
-     - 6.1 s
+     - 3.8 s
    * - ``cpn_skid``
      - 2-bit words
      - abc pdr
      - full
-     - 1.2 s
+     - 0.9 s
    * - ``cpn_owner``
      - one slice
      - abc pdr
      - full
-     - 0.8 s
+     - 0.5 s
    * - ``cpn_handshake_rules``
      - ``SyncStages`` = 2
      - abc pdr
      - full
-     - 1.4 s
+     - 0.5 s
    * - ``cpn_handshake_timer``
      - ``SyncStages`` = 2, 16-bit timeout
      - smtbmc yices
      - full, 4-induction
-     - 1.7 s
+     - 0.6 s
    * - ``cpn_tile_ctl_rules``
      - one controller and sequencer, timeouts 2 to 5
      - abc pdr
      - full
-     - 4.4 s
+     - 1.6 s
    * - ``cpn_tile_ctl_progress``
      - one controller and sequencer, timeouts 2 to 5
      - abc pdr
      - full
-     - 47.3 s
+     - 8.2 s
    * - ``cpn_tile_ctl_answer``
      - one controller and sequencer, timeouts 2 to 3, acknowledges that
        move only toward their request or stay
      - abc pdr
      - full
-     - not yet measured
+     - 122.2 s
 
-The times were measured by ``make formal`` on one run.
+The times come from one run of the proof script that ``make formal`` calls,
+on a shared machine under load.
 
 FIFO and skid buffer
 --------------------
@@ -278,7 +279,10 @@ gated by ``allow_i`` (handshake rules), a timeout that may fire while the
 synchronizer refills (handshake timer), an isolation request dropped at the start of
 Quiesce (tile controller rules), and a capture that waits while the isolation
 ack is low or while a timed-out OCC handshake has not returned (tile
-controller progress). The tile controller proof also found that the sequencer
+controller progress). The answer task fails on the tile controller as it was
+before a request in Idle or in the release could be refused for a timed-out
+acknowledge, with a request left waiting behind a drain acknowledge held high
+in the release. The tile controller proof also found that the sequencer
 raised its capture request while an abort in the last settle cycle sent it to
 its error state. The sequencer now raises it only as it enters the capture
 state.
