@@ -6,14 +6,7 @@ Each item names a failing test, a missed target or a feature not yet built, with
 Failing tests
 -------------
 
-* ``top_iso_ack_glitch_s1_c2`` fails with zero out words of a core after a
-  long glitch. Its glitches of up to 12 cycles over the rise of the OCC
-  acknowledge can keep scan allow low into the cycle in which the capture
-  ends and the sequencer wants scan enable again. The core's test then ends
-  with an error (see Core slice, Scan held off), which the test
-  does not expect. The test is being brought in line with that rule.
-* ``top_iso_ack_glitch_s2_c2`` fails for the same reason.
-* ``vl_top_iso_ack_glitch_c2`` fails for the same reason.
+No test of the regression list fails at present.
 
 Features not yet complete
 -------------------------
@@ -67,11 +60,11 @@ RTL. These rows are open:
 Other weaknesses
 ----------------
 
-* No top-level test covers the error of a core whose scan is held off by a
-  drop of the isolation acknowledge during its shift words, or the refusal of
-  a test request behind an acknowledge stuck high. Both rules are built and
-  are checked by assertions, the tile controller's simulation bench and the
-  ``cpn_tile_ctl_answer`` proof only.
+* No top-level test covers the refusal of a test request behind an
+  acknowledge stuck high, which is checked by an assertion and the
+  ``cpn_tile_ctl_answer`` proof only. The error of a core whose scan is held
+  off is tested at the top level only for a drop over the end of a capture
+  (``iso_ack_glitch``), not for one in the middle of the shift words.
 * Lost and stray acknowledges outside the restore set ``RESTORE_TIMEOUT``,
   because the status register has no bit of its own for them. The register
   section still describes that bit as a timeout of the restore sequence only.
