@@ -903,6 +903,8 @@ package tb_test_pkg;
 
     `include "tb_mutant_tests.svh"
 
+    `include "tb_tile_fault_tests.svh"
+
     task run_test();
       case (test_name)
         "smoke": test_smoke();
@@ -953,6 +955,8 @@ package tb_test_pkg;
         "drain_timeout_queued": test_drain_timeout_queued();
         "sweep_bus_reset_capture": test_capture_reset_sweep(1'b0);
         "sweep_tile_ctl_reset_capture": test_capture_reset_sweep(1'b1);
+        "iso_ack_drop_shift": test_iso_ack_drop_shift();
+        "iso_ack_stuck_join": test_iso_ack_stuck_join();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
