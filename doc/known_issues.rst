@@ -60,11 +60,12 @@ RTL. These rows are open:
 Other weaknesses
 ----------------
 
-* No top-level test covers the refusal of a test request behind an
-  acknowledge stuck high, which is checked by an assertion and the
-  ``cpn_tile_ctl_answer`` proof only. The error of a core whose scan is held
-  off is tested at the top level only for a drop over the end of a capture
-  (``iso_ack_glitch``), not for one in the middle of the shift words.
+* A drain acknowledge stuck high at a test request, a drain acknowledge lost
+  under the permit and a stray tile reset or OCC acknowledge have no
+  top-level test, because the testbench's tile model cannot hold those
+  acknowledges. The isolation acknowledge cases are tested
+  (``iso_ack_stuck_join``, ``iso_ack_drop_shift``), and the refusal bound is
+  proved for every acknowledge (``cpn_tile_ctl_answer``).
 * Lost and stray acknowledges outside the restore set ``RESTORE_TIMEOUT``,
   because the status register has no bit of its own for them. The register
   section still describes that bit as a timeout of the restore sequence only.
