@@ -31,25 +31,19 @@ RTL. These rows are open:
   The flag is loaded by every LAUNCH write in the same edge that starts the
   launch, and the launch unit reads it only during a launch, so its reset
   value is never seen.
-* ``M019`` survives its named test and every TAP test, including the test of
-  APB and TAP accesses that meet. It waits for a test of the arbiter's
-  arrival order when a TAP request has waited behind an APB one.
+* ``M019`` (equivalent): the arbiter's flag of a TAP request that waited
+  behind an APB one is set only in the cycle after an APB access was taken,
+  when that port's busy flag already keeps it out of the choice, and the
+  mutant sets it only in the cycle after a TAP access was taken, when the TAP
+  port is busy. The flags never decide a choice in either design, so the
+  order is APB first on a tie and the passed-over TAP request next. An eqy
+  proof (``dv/mutants/eqy/M019/run.sh``, abc pdr) finds every output of the
+  two arbiters equal. ``tap_tie_order`` tests that order and passes on the
+  mutant.
 
 Other weaknesses
 ----------------
 
-* One run of the top-level testbench saw a staging write about 50 cycles of
-  ``clk_i`` after the power-up reset end with PSLVERR, later than the window
-  that the register section allows. It was not reproduced or explained; the
-  tests now wait 100 cycles after reset before their first access.
-
-* The four-phase port request of a handshake can rise again while its
-  acknowledge is still high if the handshake's allow input falls and rises
-  while the request is up (for the OCC request, a glitch of the isolation
-  acknowledge). The formal proof of the handshake holds only with allow held
-  high.
-* A timeout setting below the synchronizer depth gives one timeout pulse after
-  every reset of the tile-control domain.
 * A header error in any packet, a DATA packet included, retires the stream's
   active layout when the search ends, so the tester must send a CONFIG packet
   with a new epoch before its next DATA packet. The epoch model needs the
@@ -64,13 +58,6 @@ Other weaknesses
   keep their older register masks, so a layout lost event or a retired set
   that they provoke (a rejected CONFIG in ``crc_errors``, for example) is
   checked only through the stale packets that follow it.
-* From a random two-state start with TCK stopped during power-up, ``tdo_o``
-  can read 1 under ``trst_ni`` before the first TCK edge, and the TAP
-  crossing's own check of a request falling on its answer can fire. The
-  likely cause is a reset that is low from time zero and so never makes the
-  falling edge that the asynchronous reset waits for in simulation. It is not
-  confirmed, and the default power-up of the TAP bench, which clocks TCK in
-  reset, does not show it.
 * The layout, its timing at the slow and fast corners and its equivalence
   check cover the top at 2 cores only, the largest size under the 40,000-cell
   limit. The 16 and 24-core tops are timed by synthesis alone, before
@@ -81,3 +68,35 @@ Other weaknesses
   simulated. In them the testbench's verdict fault (used by one reset test)
   fails at once, and the bound cross-domain edge checks of ``dv/checks/``
   find no target in the netlist and do not run.
+* A drain acknowledge stuck high at a test request, a drain acknowledge lost
+  under the permit and a stray tile reset or OCC acknowledge have no
+  top-level test, because the testbench's tile model cannot hold those
+  acknowledges. The isolation acknowledge cases are tested
+  (``iso_ack_stuck_join``, ``iso_ack_drop_shift``), and the refusal bound is
+  proved for every acknowledge with timeouts up to 3 cycles
+  (``cpn_tile_ctl_answer``).
+* Lost and stray acknowledges outside the restore set ``RESTORE_TIMEOUT``,
+  because the status register has no bit of its own for them. The register
+  section still describes that bit as a timeout of the restore sequence only.
+* A capture refused because the isolation acknowledge is low when it is
+  asked for ends the core's test with an error but sets neither the fail flag
+  nor a status bit, and the zero words that follow carry no mismatch bits. A
+  compare test hit that way can therefore read as a pass. A capture that
+  times out sets ``OCC_TIMEOUT`` and has the same gap in the fail flag.
+* A far side that toggles an acknowledge on its own, without ever holding it
+  past its timeout, can keep a test request waiting without bound in Idle or
+  in the release, because no single wait then times out.
+* The APB and TAP error windows hold only with ``pclk_i`` no faster than
+  ``clk_i`` and TCK at most a quarter of ``clk_i``. With a faster clock a
+  request raised just after the window can reach the bus side before it has
+  seen the request line low since its reset, and it is then refused. The APB
+  testbench also runs at 2000 ps, faster than ``clk_i``, where this was not
+  seen with seed 1.
+* The APB and TAP testbenches still repeat their harness around ``cpn_top``
+  (clocks, tile acknowledges, check and finish tasks) and keep two register
+  models of their own.
+* A random two-state start of ``cpn_top`` cannot stand for a power-up with
+  TCK stopped. A reset synchronizer output drawn low makes no falling edge, so
+  the TAP flops behind it keep their drawn values until the first TCK edge,
+  while silicon holds them in reset by the level. The TAP testbench therefore
+  runs that power-up from X (``tap_fsm_tck_stopped``).

@@ -76,12 +76,18 @@ The drain, isolation, tile reset and OCC handshakes are four-phase: the
 request rises, the acknowledge rises, the request falls, the acknowledge falls.
 Each acknowledge passes a two-stage synchronizer, and the far side is expected
 to synchronize the request. The controller keeps three rules on every
-handshake:
+handshake, whatever the acknowledges do:
 
-* a request is never raised while its synchronized acknowledge is high;
-* a request is never dropped before its acknowledge has arrived, even after a
-  timeout;
+* a request rises only after a cycle in which its synchronized acknowledge was
+  low;
+* a request falls only after a cycle in which its synchronized acknowledge was
+  high, even after a timeout, unless the tile-control reset drops it;
 * every request port comes straight from a flop.
+
+The OCC request also needs the synchronized isolation acknowledge high in the
+cycle before it rises. That condition gates only the rise. Once raised, the
+OCC request stays up until its own acknowledge arrives, even if the isolation
+acknowledge falls and rises again meanwhile.
 
 A wait starts in the first cycle in which the synchronized acknowledge differs
 from the request, and that includes waiting for an acknowledge left high to
@@ -89,6 +95,19 @@ fall before a request may rise. A wait with timeout ``N`` times out in its
 ``N + 1``-th cycle, and the error event follows one cycle later. The timeout
 is reported once per wait. The request then stays as it is, and the handshake
 completes normally if the acknowledge comes later.
+
+After a reset of the controller every synchronized acknowledge reads high
+until its synchronizer has refilled, two cycles after the reset ends, so a
+wait on an acknowledge left high starts in the first cycle after the reset. No
+timeout fires before the refill, so a timeout never fires while no handshake
+is outstanding.
+
+Every timeout must be at least 2 cycles, the depth of the acknowledge
+synchronizer, because a shorter one would expire before any acknowledge could
+be seen. The timeouts are constants of the shared package that the top level
+ties to the controller, and the controller stops elaboration with an error if
+one of them is smaller. In simulation an assertion also checks the values on
+the timeout ports.
 
 Test sequence
 -------------
@@ -102,7 +121,8 @@ Test sequence
    * - Idle
      - every request low
      - ``test_req_i`` is high, no refusal is held, and every handshake is
-       idle (request and synchronized acknowledge low)
+       idle (request and synchronized acknowledge low). A request that finds
+       an acknowledge whose wait has timed out is refused instead.
    * - Drain
      - raises ``drain_req_o``
      - the drain acknowledge arrives
@@ -130,6 +150,10 @@ If ``test_req_i`` falls before the permit, the controller releases what it
 has raised (isolation first, then drain) without a tile reset, because the
 tile has seen no scan activity.
 
+The permit needs the drain request up and the isolation handshake complete. A
+drain acknowledge that falls after the drain step does not hold the permit off
+or end the test, and it is reported as described under Timeouts and errors.
+
 The slice asks for a test while a layout names the core or while it still
 owns a stream test, so ``test_req_i`` falls only once the slice has drained.
 A new request that arrives during the release waits until the controller is
@@ -149,11 +173,30 @@ error, and a later acknowledge then drops the request with no second answer.
 A capture request that the slice withdraws (because of a bus reset) gets no
 answer.
 
-The OCC request is raised only under the permit. Once raised it is held until
-its acknowledge arrives, even if the permit is withdrawn meanwhile, because
-the clock controller may already be pulsing the tile. The Quiesce step waits
-for it. The port register of ``occ_req_o`` is also gated by the synchronized
-isolation acknowledge.
+The OCC request is raised only under the permit and with the synchronized
+isolation acknowledge high. Once raised it is held until its acknowledge
+arrives, even if the permit is withdrawn or the isolation acknowledge falls
+meanwhile, because the clock controller may already be pulsing the tile. The
+Quiesce step waits for it.
+
+A capture request that cannot start is answered with ``capture_err_o`` at
+once, one cycle after the request. That happens without the permit, while the
+synchronized isolation acknowledge is low under the permit, and while an OCC
+handshake that has timed out has not yet returned to idle. A capture request is
+therefore answered no later than ``2T + 2`` cycles after the cycle in which
+it rises, where ``T`` is the OCC timeout, unless the controller is reset
+meanwhile.
+
+The isolation acknowledge should stay high for as long as the permit is
+granted. If it falls, ``scan_allow_o`` falls in the cycle after the
+synchronized acknowledge and stays low until it returns, so scan enable and
+shift are held off, and a capture asked for in that time gets an error. The
+controller keeps the isolation request up and does not end the test. A
+capture already raised completes as usual. The core slice ends its test with
+an error if its sequencer wants scan enable in a cycle with ``scan_allow_o``
+low (see the Core slice document), so a drop never changes a test result
+silently. A drop that lasts longer than the isolation timeout also raises the
+restore timeout event.
 
 Timeouts and errors
 -------------------
@@ -181,15 +224,42 @@ Timeouts and errors
        check
      - that handshake's timeout
      - restore timeout event
+   * - drain acknowledge fallen in Isolate or Granted, isolation acknowledge
+       fallen in Granted
+     - that handshake's timeout
+     - restore timeout event. The test goes on.
+   * - an acknowledge that rises in Idle, or a tile reset acknowledge that
+       rises in Drain, Isolate or Granted
+     - that handshake's timeout
+     - restore timeout event (OCC timeout event for the OCC acknowledge).
+       While the acknowledge stays high, a test request in Idle is refused.
 
 A restore that has timed out keeps waiting, so the tile stays isolated until
-the missing acknowledge arrives. While it waits, a test request is refused at
+the missing acknowledge arrives. While it waits, or while any handshake wait
+that has timed out is still open during the restore (as after a drain timeout
+in the cycle in which ``test_req_i`` falls), a test request is refused at
 once, so the node holding the core's DATA header does not wait on a tile that
 may never return. ``refuse_o`` stays high until ``test_req_i`` falls, and
 ``grant_o`` and ``refuse_o`` are never high together.
 
+Every drain, isolation and tile reset timeout raises an event. It is the
+refused event when the timeout refuses the test in the step that waits on it,
+and the restore timeout event otherwise. An isolation acknowledge that timed
+out high before Isolate refuses the test on entry to Isolate. Every OCC timeout raises the OCC timeout event, and one
+during the restore raises the restore timeout event as well.
+
+An acknowledge that stays high in Idle would otherwise hold a test request off
+for ever, while stage A of the node holds the applying header. Once that
+acknowledge's wait has timed out, a test request in Idle is refused. The
+refused event follows two cycles after the timeout, and ``refuse_o`` rises a
+cycle later. A request made before the timeout waits for it, so with an
+acknowledge stuck high the request is refused no later than ``T + 4`` cycles
+after its wait began, where ``T`` is that handshake's timeout. An
+acknowledge that falls before its timeout lets the request go on to Drain.
+
 The error events set the ``REFUSED``, ``OCC_TIMEOUT`` and ``RESTORE_TIMEOUT``
-bits of the core's ``CORE_STATUS`` register.
+bits of the core's ``CORE_STATUS`` register. No bit of its own reports a lost
+or stray acknowledge outside the restore, so those set ``RESTORE_TIMEOUT``.
 
 Resets
 ------

@@ -1,6 +1,3 @@
-    // bus clock period, for the windows of bus reset handling
-    localparam realtime ClkPeriod = 2.5;
-
     realtime pclk_period = 0;
     bit [31:0] irq_enable_now = '0;
 
@@ -10,26 +7,30 @@
       first = $realtime;
       @(posedge vif.pclk);
       pclk_period = $realtime - first;
+      model.access.pclk_period = pclk_period;
     endtask
 
-    // A transfer that waits in the crossing after the reset ends keeps the crossing busy, so
-    // the window is then counted from its end.
-    realtime straddle_end_at = -1;
-
     function realtime served_from();
-      realtime start;
-      start = (straddle_end_at > reset_rise_at) ? straddle_end_at : reset_rise_at;
-      return start + 3 * ClkPeriod + 4 * pclk_period;
+      return model.access.apb_served_from();
     endfunction
 
     // rst_ni alone, asserted and released a random time into a clock cycle
     task bus_reset_assert();
       #(real'(random_range(100, 2400)) / 1000.0);
+      bus_reset_fall();
+    endtask
+
+    task bus_reset_release();
+      #(real'(random_range(100, 2400)) / 1000.0);
+      bus_reset_rise();
+    endtask
+
+    // rst_ni falls now, and the bench forgets what the bus domain will lose
+    task bus_reset_fall();
       vif.rst_n = 1'b0;
       reset_fall_at = $realtime;
       reset_enter_at = -1;
       reset_rise_at = -1;
-      straddle_end_at = -1;
       model.bus_reset();
       irq_enable_now = '0;
       tx_queue.delete();
@@ -43,8 +44,7 @@
       join_none
     endtask
 
-    task bus_reset_release();
-      #(real'(random_range(100, 2400)) / 1000.0);
+    task bus_reset_rise();
       vif.rst_n = 1'b1;
       reset_rise_at = $realtime;
       current_width = 32;
@@ -56,27 +56,13 @@
       bus_reset_release();
     endtask
 
-    // Judges the last access against the last bus reset. A transfer that started once the
-    // domain was surely in reset ends in its first access cycle with PSLVERR, and one that
-    // started past the window after the reset is served. Other transfers may end either way.
-    function void apb_judge(string what, bit error);
+    // Judges the last access against the model's window around the last bus reset. Every
+    // access of apb_access passes here, with a refusal of the register file allowed.
+    function void apb_judge(string what, bit error, bit may_refuse = 1'b0);
+      string reason;
       if (!apb_done) return;
-      if (reset_rise_at >= 0 && apb_setup_at < served_from() && apb_end_at > reset_rise_at &&
-          error && apb_waits > 1) begin
-        straddle_end_at = apb_end_at;
-      end
-      if (reset_enter_at >= 0 && apb_setup_at > reset_enter_at &&
-          (reset_rise_at < 0 || apb_setup_at < reset_rise_at)) begin
-        if (!error || apb_waits != 1) begin
-          check_fail($sformatf({"%s started at %0t in a bus reset (rst_ni fell at %0t, domain in ",
-                                "reset by %0t): expected PSLVERR in the first access cycle, seen ",
-                                "PSLVERR %0b after %0d access cycles"}, what, apb_setup_at,
-                               reset_fall_at, reset_enter_at, error, apb_waits));
-        end
-      end else if (reset_rise_at >= 0 && apb_setup_at >= served_from() && error) begin
-        check_fail($sformatf("%s started at %0t, %0t after rst_ni rose: expected to be served, seen PSLVERR",
-                             what, apb_setup_at, apb_setup_at - reset_rise_at));
-      end
+      reason = model.access.apb_judge(apb_start_at, apb_end_at, apb_waits, error, may_refuse);
+      if (reason != "") check_fail($sformatf("%s %s", what, reason));
     endfunction
 
     task apb_read_judged(bit [RegAddrW-1:0] address, output bit [31:0] data, output bit error,
@@ -102,7 +88,7 @@
         apb_access(1'b1, RegIrqEn, 32'h5A ^ round, data, error);
         apb_judge("IRQ_EN write after a bus reset", error);
         if (!error) irq_enable_now = 32'h5A ^ round;
-        served_late = !error && apb_setup_at >= served_from();
+        served_late = !error && apb_start_at >= served_from();
         apb_read_judged(RegIrqEn, data, error, "IRQ_EN read after a bus reset");
         if (!error && data != irq_enable_now) begin
           check_fail($sformatf("IRQ_EN reads %h after a bus reset, expected %h", data,
@@ -688,6 +674,154 @@
       check_registers();
       send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
       stop_all(4'd2);
+      finish_model();
+      check_registers();
+    endtask
+
+    // A test on both cores, stopped at the first capture of core 0: returns once scan enable
+    // has fallen after the last shift of its first pattern, in the cycle counted as offset 0.
+    task start_capture_test(bit [3:0] epoch, output bit reached);
+      longint shifts_before;
+      int unsigned waited;
+      layout_now = spread_layout(epoch, ModeStream, 1'b0, 16, 0);
+      new_streams(layout_now, 2);
+      shifts_before = tile_shifts[0];
+      send_sync();
+      send_config(layout_now);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      waited = 0;
+      while (tile_shifts[0] < shifts_before + ChainLength && waited < 40000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      while (vif.scan_en[0] && waited < 40000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      reached = !vif.scan_en[0] && tile_shifts[0] == shifts_before + ChainLength;
+    endtask
+
+    // The whole test, checked bit for bit, and both tiles restored. Each tile captures twice,
+    // and the model has checked the first capture, whose response the second pattern unloads.
+    task clean_capture_test(bit [3:0] epoch, bit [3:0] stop_epoch, string what);
+      int unsigned captures[MaxCores];
+      int unsigned tile_before[MaxCores];
+      for (int c = 0; c < num_cores; c++) begin
+        captures[c] = model.core[c].captures_checked;
+        tile_before[c] = tile_captures[c];
+      end
+      layout_now = spread_layout(epoch, ModeStream, 1'b0, 16, 0);
+      new_streams(layout_now, 2);
+      send_sync();
+      send_config(layout_now);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      stop_all(stop_epoch);
+      wait_egress_idle(100000);
+      wait_cycles(600);
+      for (int c = 0; c < num_cores; c++) begin
+        require(model.core[c].captures_checked >= captures[c] + 1 &&
+                tile_captures[c] == tile_before[c] + 2,
+                $sformatf("%s: core %0d made %0d captures in the new test and the model checked %0d, 2 and 1 expected",
+                          what, c, tile_captures[c] - tile_before[c],
+                          model.core[c].captures_checked - captures[c]));
+        if (vif.iso_req[c] || vif.iso_ack[c] || vif.drain_req[c] || vif.scan_en[c]) begin
+          check_fail($sformatf("%s: core %0d tile not restored after the new test", what, c));
+        end
+      end
+    endtask
+
+    // One reset alone (the bus reset, or the tile-control reset) at every cycle offset from
+    // the fall of scan enable before a capture of core 0 to the end of the settle time after
+    // its OCC acknowledge, each followed by a new test on both tiles. The span is measured on
+    // a capture without a reset, as the cycles to the first shift after it, plus a margin for
+    // the phase of the OCC clock.
+    task test_capture_reset_sweep(bit tile_ctl);
+      bit [3:0] epoch;
+      bit reached;
+      int unsigned span;
+      int unsigned cycles;
+      int unsigned met_request;
+      int unsigned met_ack;
+      int unsigned met_settle;
+      int unsigned occ_falls_before;
+      string what;
+      ready_percent = 100;
+      valid_percent = 100;
+      measure_pclk();
+      start_link();
+      epoch = 4'd1;
+
+      // the reference capture window
+      start_capture_test(epoch, reached);
+      require(reached, "the reference test never reached its first capture");
+      cycles = 0;
+      while (!vif.occ_ack[0] && cycles < 2000) begin
+        @(posedge vif.clk);
+        cycles++;
+      end
+      while (!vif.shift[0] && cycles < 2000) begin
+        @(posedge vif.clk);
+        cycles++;
+      end
+      span = cycles + 4;
+      $display("capture window of core 0: first shift after the capture %0d cycles after scan enable fell, sweep over offsets 0 to %0d",
+               cycles, span);
+      stop_all(4'd2);
+      wait_egress_idle(100000);
+      wait_cycles(600);
+      epoch = 4'd3;
+
+      met_request = 0;
+      met_ack = 0;
+      met_settle = 0;
+      for (int offset = 0; offset <= int'(span); offset++) begin
+        what = $sformatf("%s reset at offset %0d", tile_ctl ? "tile-control" : "bus", offset);
+        start_capture_test(epoch, reached);
+        if (!reached) begin
+          check_fail($sformatf("%s: the test never reached its first capture", what));
+          break;
+        end
+        wait_cycles(offset);
+        #(real'(random_range(100, 2400)) / 1000.0);
+        if (vif.occ_req[0] && !vif.occ_ack[0]) met_request++;
+        if (vif.occ_ack[0]) met_ack++;
+        if (!vif.occ_req[0] && !vif.occ_ack[0] && !vif.scan_en[0]) met_settle++;
+        if (tile_ctl) begin
+          for (int c = 0; c < num_cores; c++) model.core[c].blind = 1'b1;
+          vif.tile_ctl_rst_n = 1'b0;
+          wait_cycles(random_range(3, 8));
+          #(real'(random_range(100, 2400)) / 1000.0);
+          vif.tile_ctl_rst_n = 1'b1;
+
+          // both tests lose the permit and end with an error until a layout turns them off
+          wait_cycles(20);
+          for (int c = 0; c < num_cores; c++) begin
+            model.core[c].fail = 1'b1;
+            model.core[c].in_error = 1'b1;
+          end
+          wait_egress_idle(100000);
+          for (int c = 0; c < num_cores; c++) begin
+            apb_expect(RegCoreBase + RegAddrW'(c * 'h100) + CoreStatus, 32'h1, 32'h1,
+                       $sformatf("%s: CORE_STATUS[%0d] fail flag", what, c));
+          end
+          stop_all((epoch % 7) + 1);
+          epoch = (epoch % 7) + 1;
+          wait_egress_idle(100000);
+          wait_cycles(800);
+        end else begin
+          bus_reset_fall();
+          wait_cycles(random_range(3, 8));
+          bus_reset_release();
+          wait_cycles(800);
+        end
+        resync_cores();
+        clean_capture_test((epoch % 7) + 1, ((epoch + 1) % 7) + 1, what);
+        epoch = ((epoch + 2) % 7) + 1;
+      end
+      $display("%0d offsets: the reset met the OCC request waiting %0d times, the OCC acknowledge high %0d times, scan enable low with no capture %0d times",
+               span + 1, met_request, met_ack, met_settle);
+      require(met_request > 0 && met_ack > 0 && met_settle > 0,
+              "the sweep did not meet every phase of the capture handshake");
       finish_model();
       check_registers();
     endtask

@@ -15,6 +15,7 @@ package tb_test_pkg;
 
     // timing of the last APB access and the last bus reset
     realtime apb_setup_at;
+    realtime apb_start_at;
     realtime apb_end_at;
     int unsigned apb_waits;
     bit apb_done;
@@ -64,6 +65,7 @@ package tb_test_pkg;
       vif.paddr <= address;
       vif.pwdata <= wdata;
       @(posedge vif.pclk);
+      apb_start_at = $realtime;
       vif.penable <= 1'b1;
       waits = 0;
       do begin
@@ -78,6 +80,7 @@ package tb_test_pkg;
       error = vif.pslverr;
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
+      apb_judge($sformatf("APB %s of %h", write ? "write" : "read", address), error, 1'b1);
     endtask
 
     task apb_write(input bit [RegAddrW-1:0] address, input bit [31:0] data,
@@ -199,6 +202,11 @@ package tb_test_pkg;
       vif.trst_n = 1'b1;
       current_width = 32;
       wait_cycles(8);
+      // the next access starts on the first pclk_i edge past the window of bus reset handling
+      @(negedge vif.pclk);
+      while ($realtime + 1.5 * model.access.pclk_period < model.access.apb_served_from()) begin
+        @(negedge vif.pclk);
+      end
     endtask
 
     task check_registers(bit [MaxCores-1:0] check_permit = '1);
@@ -863,9 +871,6 @@ package tb_test_pkg;
     task test_registers();
       bit [31:0] data;
       start_link();
-
-      // the first access after a reset is judged by the reset tests
-      wait_cycles(100);
       apb_expect(RegId, 32'hC0E5_0100 | num_cores, 32'hFFFF_FFFF, "ID");
       apb_expect(RegWidth, 32'h2, 32'hFFFF_FFFF, "WIDTH reset value");
       apb_write(RegWidth, 32'h3, 1'b1);
@@ -916,6 +921,8 @@ package tb_test_pkg;
 
     `include "tb_reset_tests.svh"
 
+    `include "tb_xing_tests.svh"
+
     `include "tb_lbist_tests.svh"
 
     `include "tb_launch_tests.svh"
@@ -923,6 +930,7 @@ package tb_test_pkg;
     `include "tb_mutant_tests.svh"
 
     `include "tb_epoch_tests.svh"
+    `include "tb_tile_fault_tests.svh"
 
     task run_test();
       case (test_name)
@@ -976,6 +984,13 @@ package tb_test_pkg;
         "epoch_launch_loss": test_epoch_launch_loss();
         "epoch_launch_race_loss": test_epoch_launch_race_loss();
         "epoch_dropped_join": test_epoch_dropped_join();
+        "first_access": test_first_access();
+        "iso_ack_glitch": test_iso_ack_glitch();
+        "drain_timeout_queued": test_drain_timeout_queued();
+        "sweep_bus_reset_capture": test_capture_reset_sweep(1'b0);
+        "sweep_tile_ctl_reset_capture": test_capture_reset_sweep(1'b1);
+        "iso_ack_drop_shift": test_iso_ack_drop_shift();
+        "iso_ack_stuck_join": test_iso_ack_stuck_join();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
