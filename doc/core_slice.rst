@@ -362,9 +362,11 @@ count.
 Capture error
 -------------
 
-``capture_err_i`` in the Capture state ends the core's test with an error. From
-then on the sequencer takes every word at one per cycle and answers each with a
-zero word, so no word that the node has queued is left waiting. Scan enable,
+``capture_err_i`` in the Capture state ends the core's test with an error. In
+a stream test the sticky fail flag is set one cycle later, so the core's compare
+result never reads as a pass. From then on the sequencer takes every word at one
+per cycle and answers each with a zero word, so no word that the node has queued
+is left waiting. Scan enable,
 shift pulses and capture requests stay low, the ring stays where it is, and the
 active mask is not copied again. The state is left only through an end marker,
 and the next word after it starts a new test.

@@ -76,13 +76,11 @@ Other weaknesses
   proved for every acknowledge with timeouts up to 3 cycles
   (``cpn_tile_ctl_answer``).
 * Lost and stray acknowledges outside the restore set ``RESTORE_TIMEOUT``,
-  because the status register has no bit of its own for them. The register
-  section still describes that bit as a timeout of the restore sequence only.
+  because the status register has no bit of its own for them, so software
+  cannot tell them from a timeout of the restore sequence.
 * A capture refused because the isolation acknowledge is low when it is
-  asked for ends the core's test with an error but sets neither the fail flag
-  nor a status bit, and the zero words that follow carry no mismatch bits. A
-  compare test hit that way can therefore read as a pass. A capture that
-  times out sets ``OCC_TIMEOUT`` and has the same gap in the fail flag.
+  asked for sets the core's fail flag but no status bit of its own, so
+  software sees only that the test failed.
 * A far side that toggles an acknowledge on its own, without ever holding it
   past its timeout, can keep a test request waiting without bound in Idle or
   in the release, because no single wait then times out.

@@ -465,6 +465,7 @@ package cpn_model_pkg;
               if (capture_dead) begin
                 in_error = 1'b1;
                 occ_timeout = 1'b1;
+                fail = 1'b1;
                 lenient_capture = 1'b1;
               end else begin
                 expect_capture = 1'b1;

@@ -298,7 +298,7 @@ module cpn_core_slice
       .result_fail_o     (result_fail),
       .compacted_o       (compacted),
       .mismatch_o        (mismatch),
-      .fail_set_i        (refused_q || grant_lost_q || (scan_lost && !lbist_owned)),
+      .fail_set_i        (refused_q || grant_lost_q || ((scan_lost || capture_err_i) && !lbist_owned)),
       .fail_clear_i      (fail_clear_i),
       .fail_o            (fail_o)
   );
@@ -422,6 +422,7 @@ module cpn_core_slice
               rst_ni && rst_sync_ni)
   `CPN_ASSERT(SliceScanAllowed, !$past(scan_allow_i) |-> !scan_en_o && !shift_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceScanLostFails, scan_lost && !lbist_owned |=> fail_o, clk_i, rst_ni)
+  `CPN_ASSERT(SliceCaptureErrFails, capture_err_i && !lbist_owned |=> fail_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponsePerWord, resp_valid |-> owed_q != '0, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponseBound, owed_q <= OwedW'(RespDepth), clk_i, rst_ni)
   `CPN_ASSERT(SliceWordHold, node_word_valid && !node_word_ready |=> node_word_valid && $stable
