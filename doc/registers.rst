@@ -439,7 +439,8 @@ slice reads them from the start of a run to its end (see Logic BIST, Run).
      - ``RESTORE_TIMEOUT``
      - W1C
      - a handshake of the restore sequence timed out and the tile was left
-       isolated
+       isolated, or a drain, isolation or tile reset acknowledge timed out
+       outside the step that waits on it (a lost or stray acknowledge)
    * - 4
      - ``LBIST_REFUSED``
      - W1C
