@@ -66,6 +66,9 @@ def make_copy(mutant):
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=ignore)
+    # the tests read their pattern files from the build folder
+    (copy / "build").mkdir(parents=True, exist_ok=True)
+    (copy / "build/patterns").symlink_to(ROOT / "build/patterns", target_is_directory=True)
     target = copy / mutant["file"]
     if not target.is_file():
         return None, "file gone"
@@ -89,14 +92,17 @@ def test_row(tests, name):
 
 
 def run_mutant(mutant, tests):
+    """Returns the verdict and what the test printed when it failed."""
     if mutant["test"] not in tests:
-        return "no such test in the test list"
+        return "no such test in the test list", ""
     copy, problem = make_copy(mutant)
     if problem:
-        return problem
+        return problem, ""
     result = run_rows([test_row(tests, mutant["test"])], root=copy, jobs=1, report=lambda line: None)
-    status, reason, _ = result[mutant["test"]]
-    return VERDICT.get(status, f"{reason}, no kill")
+    status, reason, seconds = result[mutant["test"]]
+    if status in VERDICT:
+        return VERDICT[status], f"{seconds:.0f} s  {reason}".rstrip()
+    return f"{reason}, no kill", ""
 
 
 def main():
@@ -106,6 +112,7 @@ def main():
     parser.add_argument("--units", help="file listing the units whose mutants run")
     parser.add_argument("--known", default=str(ROOT / "doc/known_issues.rst"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--only", help="run only these rows, ids separated by commas")
     args = parser.parse_args()
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
@@ -119,6 +126,15 @@ def main():
             return 0
     mutants = [m for m in read_table(args.table) if units is None or m["unit"] in units]
     missing = sorted(set(units or []) - {m["unit"] for m in mutants})
+    if args.only:
+        wanted = [i.strip() for i in args.only.split(",") if i.strip()]
+        unknown = sorted(set(wanted) - {m["id"] for m in mutants})
+        if unknown:
+            print(f"no such row among the units that run: {' '.join(unknown)}")
+            print("0 killed, 1 survived")
+            return 1
+        mutants = [m for m in mutants if m["id"] in wanted]
+        missing = []
     if missing:
         print(f"units listed as ready but without mutants: {' '.join(missing)}")
     tests = {row["name"]: row for row in read_rows(args.tests)}
@@ -131,13 +147,16 @@ def main():
         print(f"test {name} fails on the unchanged RTL: {baseline[name][1]}")
 
     with ThreadPoolExecutor(args.jobs) as pool:
-        verdicts = list(pool.map(lambda m: "test fails unchanged" if m["test"] in broken else run_mutant(m, tests),
-                                 mutants))
+        outcomes = list(pool.map(lambda m: ("test fails unchanged", "") if m["test"] in broken
+                                 else run_mutant(m, tests), mutants))
+    verdicts = [verdict for verdict, _ in outcomes]
 
-    print(f"{'id':6}{'unit':14}{'class':10}{'place':34}{'test':24}result")
-    for mutant, verdict in zip(mutants, verdicts):
+    print(f"{'id':6}{'unit':10}{'class':10}{'place':40}{'test':38}result")
+    for mutant, (verdict, seen) in zip(mutants, outcomes):
         place = f"{mutant['file']}:{mutant['line']}"
-        print(f"{mutant['id']:6}{mutant['unit']:14}{mutant['class']:10}{place:34}{mutant['test']:24}{verdict}")
+        print(f"{mutant['id']:6}{mutant['unit']:10}{mutant['class']:10}{place:40}{mutant['test']:38}{verdict}")
+        if seen:
+            print(f"      {seen}")
     # A survivor named in the known-issues list waits there for its test and
     # does not fail the run, and a row whose line is gone leaves the table.
     known = set(re.findall(r"``(M\d+)``", Path(args.known).read_text()))
