@@ -1,28 +1,35 @@
 Formal proofs
 =============
 
-Four blocks are proved with SymbiYosys at small sizes: the flop FIFO and the
+Seven blocks are proved with SymbiYosys at small sizes: the flop FIFO and the
 skid buffer placed at every stage boundary, the owner arbiter of a core slice,
-and the four-phase handshake of the tile controller. Each proof reads the
-unchanged RTL and a harness module in ``formal/`` that instantiates the block,
-drives every input freely, constrains only what the environment must obey and
-states the properties. The block's own concurrent assertions are left out of
-the proofs (``SYNTHESIS`` is defined) and run in simulation instead.
+the four-phase handshake of the tile controller, the ingress gearbox, the
+egress lanes and the network node. Each proof reads the unchanged RTL and a
+harness module in ``formal/`` that instantiates the block, drives every input
+freely, constrains only what the environment must obey and states the
+properties. The block's own concurrent assertions are left out of the proofs
+(``SYNTHESIS`` is defined) and run in simulation instead.
 
 Yosys takes immediate assertions only, so every property is written twice in
 its harness: as an immediate assertion in a combinational block for the proof
 (under ``FORMAL``), and as a concurrent assertion for the simulator. A small
-testbench per harness (``formal/*_formal_tb.sv``) drives random traffic with
-resets in mid-traffic and a transfer in the first cycle after each reset, and
-prints ``TEST <name> PASS`` only if the checked events actually occurred.
+testbench per harness (``formal/*_formal_tb.sv``) drives random traffic,
+runs the block's own assertions along with the harness's, and prints
+``TEST <name> PASS`` only if the checked events actually occurred. Each of
+these testbenches is a row of the regression list (``formal_*_sim``).
+
+Where a proof is bounded, a cover task of the same harness shows that every
+check can be reached within the depth, so the bound is not vacuous.
 
 Running
 -------
 
-``make formal`` runs every ``.sby`` file and every task in it, with its work
-folders under ``build/formal``. It prints one line per proof with the engine,
-the result and the run time, and exits with an error if any proof fails, times
-out after 10 minutes or ends undecided.
+``make formal`` runs every ``.sby`` file and every task in it, two at a time,
+with its work folders under ``build/formal``. It prints one line per proof
+with the engine, the result with its depth and the run time, then the number
+of proofs passed, and exits with an error if any proof fails, times out after
+5 minutes or ends undecided. A cover task passes only when every cover
+statement is reached within its depth.
 
 Reset is free after the first cycle in every proof, so each property also
 holds across a reset at any point. The first cycle is always in reset.
@@ -42,34 +49,80 @@ Proofs
      - ``Depth`` = 3, 2-bit words
      - abc pdr
      - full
-     - 7.5 s
+     - 4.9 s
    * - ``cpn_fifo_depth4``
      - ``Depth`` = 4, 2-bit words
      - abc pdr
      - full
-     - 6.1 s
+     - 4.3 s
    * - ``cpn_skid``
      - 2-bit words
      - abc pdr
      - full
-     - 1.2 s
+     - 1.6 s
    * - ``cpn_owner``
      - one slice
      - abc pdr
      - full
-     - 0.8 s
+     - 0.6 s
    * - ``cpn_handshake_rules``
      - ``SyncStages`` = 2
      - abc pdr
      - full
-     - 0.8 s
+     - 0.5 s
    * - ``cpn_handshake_timer``
      - ``SyncStages`` = 2, 16-bit timeout
      - smtbmc yices
      - full, 4-induction
+     - 1.0 s
+   * - ``cpn_gearbox_prove``
+     - 8, 16 and 32 lanes, 16 bytes numbered
+     - abc pdr
+     - full
+     - 3.1 s
+   * - ``cpn_gearbox_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 12
      - 0.9 s
+   * - ``cpn_egress_bounded``
+     - 8, 16 and 32 lanes
+     - smtbmc bitwuzla
+     - bounded, depth 12
+     - 13.9 s
+   * - ``cpn_egress_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 16
+     - 24.1 s
+   * - ``cpn_node_words``
+     - 2 frames of 1 to 3 words, one record
+     - smtbmc bitwuzla
+     - bounded, depth 15
+     - 40.5 s
+   * - ``cpn_node_beats``
+     - as above
+     - smtbmc bitwuzla
+     - bounded, depth 17
+     - 54.2 s
+   * - ``cpn_node_progress``
+     - as above, core in error
+     - abc bmc3
+     - bounded, depth 32
+     - 32.5 s
+   * - ``cpn_node_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 18
+     - 19.9 s
+   * - ``cpn_node_wait``
+     - as above, core in error
+     - smtbmc yices
+     - covers reached by step 32
+     - 6.9 s
 
-The times were measured by ``make formal`` on one run.
+The times were measured by ``make formal`` on one run, two proofs at a time.
+The whole run takes under 2 minutes.
 
 FIFO and skid buffer
 --------------------
@@ -174,6 +227,142 @@ does when it comes from a register.
 The timer proof adds three helper assertions on the internal counter and the
 expired flag, which make the property inductive at depth 4.
 
+Ingress gearbox
+---------------
+
+The gearbox turns lane transfers of 8, 16 or 32 bits into 32-bit words. All
+its inputs are free: the width setting, the lanes, the transfer strobe, the
+framer's synchronized flag and its packet boundary flag, so the proof covers
+all three widths and every change between them in one run.
+
+Bytes are numbered in stream order from the word boundary set by the last
+SYNC match, modulo 16. A chosen number and a chosen value are held constant,
+and the byte with that number is assumed to carry that value. The harness
+keeps the width in use by the rule of the Lanes and width section (a new
+setting takes effect only with no partial word held and the boundary flag
+high) and the last three bytes received, for the SYNC search.
+
+.. list-table:: Gearbox properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - byte order
+     - the word that completes the chosen byte's group of four carries it in
+       byte ``n mod 4``, so bytes are neither lost, duplicated nor reordered
+   * - word boundary
+     - while synchronized, a word is completed exactly when the byte count
+       reaches a multiple of four, and never without a transfer
+   * - width
+     - the width in use equals the modelled one, so it changes only between
+       packets and never with a partial word held
+   * - SYNC search
+     - while not synchronized, a word is completed exactly when the last 32
+       bits received in stream order equal the SYNC code, and that word is the
+       SYNC code
+
+The proof covers the gearbox alone. The port register, the framer and the CRC
+check of the ingress are not part of it.
+
+Egress lanes
+------------
+
+The egress is proved whole, with beats that it forwards unchanged: no launched
+beat, no header with verdict stale and no CRC word, each with a legal width
+that stays the same within a packet. The harness picks one beat as it enters
+(a free pick input) and holds its data and width constant. The egress does
+not look at the data of such beats, so every beat not picked carries zeros,
+which keeps the solver's work small.
+
+The harness counts the lane transfers owed for the words inside (four, two or
+one per word) and, when a word is picked, the transfers owed ahead of it.
+
+.. list-table:: Egress properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - lane order
+     - the picked word leaves right after the transfers owed ahead of it, as
+       four, two or one transfers of bits 7:0 to 31:24, 15:0 and 31:16, or
+       31:0, with the upper lanes low, so no byte is lost or duplicated and
+       each word leaves at the width of its own beat
+   * - occupancy
+     - at most 20 transfers are owed, and none leaves while none is owed
+   * - output hold
+     - an output transfer not taken stays valid and unchanged
+
+Because a packet arrives at one width, the width on the lanes changes only
+between packets. The proof is bounded at depth 12, which is enough to fill
+every buffer of the egress (the cover of 20 transfers owed is reached at step
+7) and to move four words through at 8 bits. A PDR run did not close within
+5 minutes, and no induction helpers have been written.
+
+Network node
+------------
+
+The node is proved whole, with ``NodeId`` = 1, against a scripted source: a
+CONFIG packet with one record for the node, then a DATA packet of 2 frames of
+1 to 3 payload words, each frame followed by its CRC word. The epoch, frame
+length, mode, mask reload, bit offset and field width are free and held
+constant, and the record is legal: stream fields of 8 to 64 bits or compare
+fields of 24 to 72 bits (the most that fits), in whole shift words, at any bit
+offset that keeps the field inside the frame. The source offers its beats at
+random, the grant arrives at a free time, and the sequencer takes shift words
+and returns responses at random, so both sides apply backpressure. Responses
+are offered only for shift words already taken, in order.
+
+The node never looks at payload or response bits, so only the bits checked
+are left free and all other payload and response bits are zero.
+
+.. list-table:: Node properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - field bit to shift word
+     - bit ``i`` of shift word ``j`` of a chosen frame (``j`` counted from the
+       field's first shift word, ``i`` below the shift-word width) carries
+       frame bit ``offset + W * j + i`` of that frame, which has already
+       entered
+   * - shift words
+     - no end marker, no more than 2 times the field's shift words, the
+       record's mode and mask reload, restart on the first word only, and
+       zero above bit ``W - 1``
+   * - response bit to frame bit
+     - a chosen bit of a chosen beat leaves with bit ``i`` of response ``j``
+       of its frame when it is field bit ``W * j + i``, and unchanged
+       otherwise. The beat's tag leaves unchanged.
+   * - beat count
+     - no beat leaves that has not entered
+
+As ``j``, ``i``, the frame, the beat and the bit are free, every field bit
+leaves in exactly one shift word at its own place, and every response bit
+lands in its own field position, in both frames.
+
+These proofs are bounded. Checking at the node's real sizes (a 16-entry word
+queue, 128-bit assembler and disassembler) grows slow near step 15, so the
+shift-word check runs to depth 15 and the beat check to depth 17. The first
+shift word can leave at step 11 and the first field beat at step 13, so the
+proofs cover the first shift words and field beats of the first frame, and of
+the second frame only for the shortest frames, with every pattern of
+backpressure that fits. Later words of long fields, and the second frame in
+general, are covered by the simulation testbench only.
+
+Stage B progress
+----------------
+
+The same harness, with the core in error as the Core slice section describes:
+the sequencer takes every shift word at once and offers the response to each,
+all zeros, no later than 4 cycles (``SeqLatency``) after it took the word, in
+order and held until taken. The source offers a beat whenever it has one left,
+and the output may be stalled at random.
+
+The property is the bound of the Network node section: stage B never waits
+for response bits (``waiting_o`` of the insert unit) for 16 cycles in a row.
+It is bounded at depth 32. A cover task shows a wait of 6 cycles at step 17,
+so a wait can start early enough to be checked to its limit.
+
 Not proved
 ----------
 
@@ -192,9 +381,24 @@ Not proved
   as a liveness property.
 - The blocks in context. No proof covers the core slice, the tile controller
   or the stage boundaries around these blocks.
+- The node and egress proofs beyond their depths, and the node with a
+  layout change, a refused permit, a stale packet, more than one record or a
+  frame longer than 3 words. The node's real sizes cannot be reduced, because
+  they are package constants.
+- Stage B progress with a sequencer that is not in error. The bound there
+  holds only when the sequencer answers within 4 cycles, as the node's own
+  check ``NodeWaitBounded`` states.
 
 Each proof was shown to fail on a copy of its block with one planted fault:
 a read pointer that stops on a simultaneous write (FIFO), a spare word not
 moved to the output (skid buffer), a ready that follows the sink (skid buffer),
 LBIST first on a tie (owner arbiter), a request that falls before the ack
-(handshake rules) and a timeout one cycle late (handshake timer).
+(handshake rules), a timeout one cycle late (handshake timer), 16-bit lanes
+taken in the wrong order, a width change with a partial word held and a
+synchronized word with its halves swapped (gearbox), a 16-bit word sent high
+byte first and an 8-bit word sent in three transfers (egress), a field that
+starts one bit late in the extract barrel (node shift words), response bits
+inserted at ``hi`` instead of ``lo`` (node beats) and a stage B that waits for
+one response bit more than it needs (progress). An assembler merge by
+exclusive or instead of or was also planted and not found, because the bits
+merged into are always zero, so the two are equivalent.
