@@ -10,3 +10,4 @@ dv/tb/tb_checks.sv
 dv/tb/tb_fault.sv
 dv/checks/xdomain_edge_check.sv
 dv/tb/tb_top.sv
+dv/tb/tb_cover.sv
