@@ -85,11 +85,11 @@ Proofs
      - smtbmc yices
      - covers reached by step 12
      - 0.9 s
-   * - ``cpn_egress_bounded``
+   * - ``cpn_egress_prove``
      - 8, 16 and 32 lanes
      - smtbmc bitwuzla
-     - bounded, depth 12
-     - 13.9 s
+     - full, k-induction at depth 10
+     - 11.6 s
    * - ``cpn_egress_reach``
      - as above
      - smtbmc yices
@@ -293,10 +293,17 @@ one per word) and, when a word is picked, the transfers owed ahead of it.
      - an output transfer not taken stays valid and unchanged
 
 Because a packet arrives at one width, the width on the lanes changes only
-between packets. The proof is bounded at depth 12, which is enough to fill
-every buffer of the egress (the cover of 20 transfers owed is reached at step
-7) and to move four words through at 8 bits. A PDR run did not close within
-5 minutes, and no induction helpers have been written.
+between packets.
+
+The proof is by k-induction. Helper assertions tie the harness to the
+egress: no packet is being dropped, every beat in the input skid buffer is
+one that is forwarded, the transfers owed equal those of the lane register and
+the entries of both skid buffers, and a picked word is found in exactly the
+entry that the transfers ahead of it point to, with its data, or in the lane
+register with the parts not yet sent. With these the induction closes at depth
+1. The proof runs at depth 10 so that its base case also finds faults a few
+words deep. The helpers are checked in simulation as well. PDR alone did not
+close within 5 minutes.
 
 Network node
 ------------

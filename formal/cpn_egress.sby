@@ -1,15 +1,15 @@
 [tasks]
-bounded
+prove
 reach
 
 [options]
-bounded: mode bmc
-bounded: depth 12
+prove: mode prove
+prove: depth 10
 reach: mode cover
 reach: depth 16
 
 [engines]
-bounded: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

@@ -135,6 +135,72 @@ module cpn_egress_formal
   assign checked = rst_ni & started_q;
   assign held = checked & live_q;
 
+  // where the words inside are, for the induction
+  function automatic logic [OwedW-1:0] transfers(width_e width);
+    unique case (width)
+      Width8:  return OwedW'(4);
+      Width16: return OwedW'(2);
+      default: return OwedW'(1);
+    endcase
+  endfunction
+
+  function automatic logic forwarded(beat_t beat);
+    return beat.tag.kind != BeatCrc && !beat.tag.launched && beat.tag.verdict != VerdictStale
+        && beat.tag.width != WidthRsvd;
+  endfunction
+
+  logic [OwedW-1:0] lanes_owed;
+  logic [OwedW-1:0] word_main_owed;
+  logic [OwedW-1:0] word_spare_owed;
+  logic [OwedW-1:0] beat_main_owed;
+  logic [OwedW-1:0] beat_spare_owed;
+  logic [OwedW-1:0] before_word_spare;
+  logic [OwedW-1:0] before_beat_main;
+  logic [OwedW-1:0] before_beat_spare;
+  logic [23:0]      rest_expected;
+  logic             at_lanes;
+  logic             at_word_main;
+  logic             at_word_spare;
+  logic             at_beat_main;
+  logic             at_beat_spare;
+
+  assign lanes_owed = OwedW'(u_egress.lanes_valid_q) + OwedW'(u_egress.left_q);
+  assign word_main_owed = u_egress.u_word_skid.main_valid_q
+      ? transfers(u_egress.u_word_skid.main_q.width) : '0;
+  assign word_spare_owed = u_egress.u_word_skid.spare_valid_q
+      ? transfers(u_egress.u_word_skid.spare_q.width) : '0;
+  assign beat_main_owed = u_egress.u_in_skid.main_valid_q
+      ? transfers(u_egress.u_in_skid.main_q.tag.width) : '0;
+  assign beat_spare_owed = u_egress.u_in_skid.spare_valid_q
+      ? transfers(u_egress.u_in_skid.spare_q.tag.width) : '0;
+  assign before_word_spare = lanes_owed + word_main_owed;
+  assign before_beat_main = before_word_spare + word_spare_owed;
+  assign before_beat_spare = before_beat_main + beat_main_owed;
+
+  always_comb begin
+    unique case (chosen_width_i)
+      Width8:  rest_expected = 24'(chosen_data_i >> (8 * (part_q + 1)));
+      Width16: rest_expected = 24'(chosen_data_i >> (16 * (part_q + 1)));
+      default: rest_expected = '0;
+    endcase
+  end
+
+  assign at_lanes = ahead_q == '0 && lanes_owed != '0 && u_egress.width_q == chosen_width_i
+      && lanes_owed == transfers(chosen_width_i) - OwedW'(part_q)
+      && u_egress.lanes_q == expected && u_egress.rest_q == rest_expected;
+  assign at_word_main = part_q == '0 && ahead_q == lanes_owed && u_egress.u_word_skid.main_valid_q
+      && u_egress.u_word_skid.main_q.data == chosen_data_i
+      && u_egress.u_word_skid.main_q.width == chosen_width_i;
+  assign at_word_spare = part_q == '0 && ahead_q == before_word_spare
+      && u_egress.u_word_skid.spare_valid_q && u_egress.u_word_skid.spare_q.data == chosen_data_i
+      && u_egress.u_word_skid.spare_q.width == chosen_width_i;
+  assign at_beat_main = part_q == '0 && ahead_q == before_beat_main
+      && u_egress.u_in_skid.main_valid_q && u_egress.u_in_skid.main_q.data == chosen_data_i
+      && u_egress.u_in_skid.main_q.tag.width == chosen_width_i;
+  assign at_beat_spare = part_q == '0 && ahead_q == before_beat_spare
+      && u_egress.u_in_skid.spare_valid_q && u_egress.u_in_skid.spare_q.data == chosen_data_i
+      && u_egress.u_in_skid.spare_q.tag.width == chosen_width_i;
+
 `ifdef FORMAL
   // environment
   always_comb begin
@@ -185,6 +251,26 @@ module cpn_egress_formal
     end
   end
 
+  // induction helpers
+  always_comb begin
+    if (checked) begin
+      assert (!u_egress.drop_q);
+      assert (!u_egress.u_in_skid.main_valid_q || forwarded(u_egress.u_in_skid.main_q));
+      assert (!u_egress.u_in_skid.spare_valid_q || forwarded(u_egress.u_in_skid.spare_q));
+      assert (!u_egress.u_in_skid.spare_valid_q || u_egress.u_in_skid.main_valid_q);
+      assert (!u_egress.u_word_skid.main_valid_q || u_egress.u_word_skid.main_q.width != WidthRsvd);
+      assert (!u_egress.u_word_skid.spare_valid_q || u_egress.u_word_skid.spare_q.width != WidthRsvd);
+      assert (!u_egress.u_word_skid.spare_valid_q || u_egress.u_word_skid.main_valid_q);
+      assert (u_egress.width_q != WidthRsvd);
+      assert (u_egress.left_q == '0 || u_egress.lanes_valid_q);
+      assert (u_egress.width_q != Width32 || u_egress.left_q == '0);
+      assert (u_egress.width_q != Width16 || u_egress.left_q <= 2'd1);
+      assert (owed_q == before_beat_spare + beat_spare_owed);
+      assert (!tracking_q || at_lanes || at_word_main || at_word_spare || at_beat_main
+              || at_beat_spare);
+    end
+  end
+
   // reachability
   always_comb begin
     if (checked) begin
@@ -207,6 +293,9 @@ module cpn_egress_formal
     owed_q <= OwedW'(MaxOwed) && (!tracking_q || ahead_q < owed_q) && (pop -> owed_q != '0));
   EgressOrderSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
     chosen_pop |-> out_data == expected);
+  EgressInsideSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !u_egress.drop_q && owed_q == before_beat_spare + beat_spare_owed
+      && (!tracking_q || at_lanes || at_word_main || at_word_spare || at_beat_main || at_beat_spare));
   EgressOutHoldSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid && !out_ready_i |=> out_valid && $stable(out_data));
 `endif
