@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Seven blocks are proved with SymbiYosys at small sizes: the flop FIFO and the
+Seven blocks are proved with SymbiYosys, most at small sizes: the flop FIFO and the
 skid buffer placed at every stage boundary, the owner arbiter of a core slice,
 the four-phase handshake of the tile controller, the ingress gearbox, the
 egress lanes and the network node. Each proof reads the unchanged RTL and a
@@ -9,6 +9,9 @@ harness module in ``formal/`` that instantiates the block, drives every input
 freely, constrains only what the environment must obey and states the
 properties. The block's own concurrent assertions are left out of the proofs
 (``SYNTHESIS`` is defined) and run in simulation instead.
+The harnesses of the egress and of both node stages also assert, as helpers
+for the induction, facts about registers inside the block, which they read by
+hierarchical name.
 
 Yosys takes immediate assertions only, so every property is written twice in
 its harness: as an immediate assertion in a combinational block for the proof
@@ -49,12 +52,12 @@ Proofs
      - ``Depth`` = 3, 2-bit words
      - abc pdr
      - full
-     - 4.9 s
+     - 6.5 s
    * - ``cpn_fifo_depth4``
      - ``Depth`` = 4, 2-bit words
      - abc pdr
      - full
-     - 4.3 s
+     - 6.0 s
    * - ``cpn_skid``
      - 2-bit words
      - abc pdr
@@ -64,65 +67,85 @@ Proofs
      - one slice
      - abc pdr
      - full
-     - 0.6 s
+     - 1.0 s
    * - ``cpn_handshake_rules``
      - ``SyncStages`` = 2
      - abc pdr
      - full
-     - 0.5 s
+     - 0.9 s
    * - ``cpn_handshake_timer``
      - ``SyncStages`` = 2, 16-bit timeout
      - smtbmc yices
      - full, 4-induction
-     - 1.0 s
+     - 1.3 s
    * - ``cpn_gearbox_prove``
      - 8, 16 and 32 lanes, 16 bytes numbered
      - abc pdr
      - full
-     - 3.1 s
+     - 3.6 s
    * - ``cpn_gearbox_reach``
      - as above
      - smtbmc yices
      - covers reached by step 12
-     - 0.9 s
+     - 1.2 s
    * - ``cpn_egress_prove``
      - 8, 16 and 32 lanes
      - smtbmc bitwuzla
-     - full, k-induction at depth 10
-     - 11.6 s
+     - full, k-induction run at depth 10
+     - 17.4 s
    * - ``cpn_egress_reach``
      - as above
      - smtbmc yices
      - covers reached by step 16
-     - 24.1 s
+     - 2.1 s
+   * - ``cpn_node_extract_prove``
+     - stage A, real sizes
+     - smtbmc bitwuzla
+     - full, k-induction run at depth 8
+     - 53.1 s
+   * - ``cpn_node_extract_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 20
+     - 1.9 s
+   * - ``cpn_node_insert_prove``
+     - stage B, real sizes
+     - smtbmc bitwuzla
+     - full, k-induction run at depth 6
+     - 14.2 s
+   * - ``cpn_node_insert_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 16
+     - 1.5 s
    * - ``cpn_node_words``
-     - 2 frames of 1 to 3 words, one record
+     - whole node, 2 frames of 1 to 3 words, one record
      - smtbmc bitwuzla
      - bounded, depth 15
-     - 40.5 s
+     - 33.8 s
    * - ``cpn_node_beats``
      - as above
      - smtbmc bitwuzla
      - bounded, depth 17
-     - 54.2 s
+     - 50.6 s
    * - ``cpn_node_progress``
      - as above, core in error
      - abc bmc3
      - bounded, depth 32
-     - 32.5 s
+     - 41.1 s
    * - ``cpn_node_reach``
      - as above
      - smtbmc yices
      - covers reached by step 18
-     - 19.9 s
+     - 17.1 s
    * - ``cpn_node_wait``
      - as above, core in error
      - smtbmc yices
      - covers reached by step 32
-     - 6.9 s
+     - 5.9 s
 
 The times were measured by ``make formal`` on one run, two proofs at a time.
-The whole run takes under 2 minutes.
+The whole run took 2 minutes 27 seconds.
 
 FIFO and skid buffer
 --------------------
@@ -308,7 +331,85 @@ close within 5 minutes.
 Network node
 ------------
 
-The node is proved whole, with ``NodeId`` = 1, against a scripted source: a
+The node's two stages are proved alone by k-induction, and the whole node is
+checked by bounded proofs against a scripted source.
+
+Stage A
+~~~~~~~
+
+``cpn_node_extract`` is driven with free beats, a free process flag and a free
+legal span (first word and bit not after the last), as the epoch unit gives
+them. The harness counts payload words from the last other beat, so it knows
+the field bits of every beat from the span (frame bit ``32 * w + b`` is in the
+field when it lies between the span's first and last bit), and it keeps the
+field bits taken and not yet sent in shift words. A free pick input marks one
+field bit as its beat is taken, at a bit number that is held constant, and
+the number of field bits ahead of it is recorded. The mode in force follows
+the segment switches taken.
+
+A mode change is offered on a header only when every field bit taken before it
+has left in shift words and no earlier change is still on its way, and it
+turns the end marker on exactly when the new mode is off. Field bits are
+offered only while the mode in force is not off. The shift-word and entry
+ready inputs and the word credit are free. The unit never looks at payload
+bits, so every beat not picked carries zeros.
+
+.. list-table:: Stage A properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - field bit to shift word
+     - the picked bit leaves in the shift word and at the bit given by the
+       field bits ahead of it and the shift-word width of its mode
+   * - shift words
+     - a shift word leaves only when at least a word's worth of field bits
+       has been taken and not sent, in the mode in force, with zero above bit
+       ``W - 1``
+   * - end marker
+     - an end marker is offered only with no field bit pending and the mode
+       off
+
+Helper assertions tie the harness to the pipeline registers, the assembler
+(its fill, zeros above the fill, the room and word flags) and the layout
+switch registers, and place the picked bit in step A1, step A2 or the
+assembler. The induction closes at depth 4. The proof runs at depth 8, so its
+base case also finds faults a few words deep.
+
+Stage B
+~~~~~~~
+
+``cpn_node_insert`` is driven with free queue entries of any legal shape (a
+count of zero, or ``lo`` to ``hi`` with the count ``hi - lo + 1``), free
+responses of either width and a free output ready. A free pick input marks
+one bit of a response as it is accepted, at a bit number below the width and
+held constant, and the response bits ahead of it are recorded. Only the
+picked response bit is free, and all others are zero.
+
+.. list-table:: Stage B properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - response bit to frame bit
+     - the picked bit leaves in the beat whose field uses it, at ``lo`` plus
+       the field bits of that beat ahead of it
+   * - other bits
+     - every beat leaves with its tag and every bit outside its field as the
+       queue entry gave them
+   * - fill
+     - ``bits_o`` equals the response bits accepted less those used, and is
+       at most 128
+
+Helper assertions tie the harness to the disassembler's fill, pointers and
+room flag, place the picked bit in the store or the B2 register, and state
+that the B2 register holds the last entry taken. The induction closes at
+depth 4, and the proof runs at depth 6.
+
+Whole node
+~~~~~~~~~~
+
+The node is checked whole, with ``NodeId`` = 1, against a scripted source: a
 CONFIG packet with one record for the node, then a DATA packet of 2 frames of
 1 to 3 payload words, each frame followed by its CRC word. The epoch, frame
 length, mode, mask reload, bit offset and field width are free and held
@@ -347,14 +448,16 @@ As ``j``, ``i``, the frame, the beat and the bit are free, every field bit
 leaves in exactly one shift word at its own place, and every response bit
 lands in its own field position, in both frames.
 
-These proofs are bounded. Checking at the node's real sizes (a 16-entry word
-queue, 128-bit assembler and disassembler) grows slow near step 15, so the
-shift-word check runs to depth 15 and the beat check to depth 17. The first
-shift word can leave at step 11 and the first field beat at step 13, so the
-proofs cover the first shift words and field beats of the first frame, and of
-the second frame only for the shortest frames, with every pattern of
-backpressure that fits. Later words of long fields, and the second frame in
-general, are covered by the simulation testbench only.
+These proofs are bounded. They add the epoch unit, the word queue, the
+response width queue and the skid buffers to the stage proofs, which is the
+wiring between the stages. Checking at the node's real sizes (a 16-entry word
+queue, 128-bit assembler and disassembler) with the layout free grows slow
+near step 15, so the shift-word check runs to depth 15 and the beat check to
+depth 17. The first shift word can leave at step 11 and the first field beat
+at step 13, so these proofs reach the first shift words and field beats of the
+first frame, and of the second frame only for the shortest frames, with every
+pattern of backpressure that fits. Beyond that the stage proofs and the
+simulation testbench cover the node.
 
 Stage B progress
 ----------------
@@ -388,10 +491,15 @@ Not proved
   as a liveness property.
 - The blocks in context. No proof covers the core slice, the tile controller
   or the stage boundaries around these blocks.
-- The node and egress proofs beyond their depths, and the node with a
-  layout change, a refused permit, a stale packet, more than one record or a
-  frame longer than 3 words. The node's real sizes cannot be reduced, because
-  they are package constants.
+- The whole node beyond the depths above, and the whole node with a layout
+  change, a refused permit, a stale packet, more than one record or a frame
+  longer than 3 words. The node's real sizes cannot be reduced, because they
+  are package constants.
+- Stage A with a mode change while field bits of the old layout are still in
+  the assembler. The proof offers a change only once they have all left, so
+  the wait for the old words (``old_left_q``) is not exercised; a switch that
+  ignores it was planted and not found. The simulation testbench keeps the
+  same rule.
 - Stage B progress with a sequencer that is not in error. The bound there
   holds only when the sequencer answers within 4 cycles, as the node's own
   check ``NodeWaitBounded`` states.
@@ -404,8 +512,10 @@ LBIST first on a tie (owner arbiter), a request that falls before the ack
 taken in the wrong order, a width change with a partial word held and a
 synchronized word with its halves swapped (gearbox), a 16-bit word sent high
 byte first and an 8-bit word sent in three transfers (egress), a field that
-starts one bit late in the extract barrel (node shift words), response bits
-inserted at ``hi`` instead of ``lo`` (node beats) and a stage B that waits for
-one response bit more than it needs (progress). An assembler merge by
+starts one bit late in the extract barrel (stage A and node shift words), a
+compare word shifted out one bit short (stage A), response bits inserted at
+``hi`` instead of ``lo`` (stage B and node beats), a read pointer advanced by
+``hi`` (stage B), an insert mask one bit short (stage B) and a stage B that
+waits for one response bit more than it needs (progress). An assembler merge by
 exclusive or instead of or was also planted and not found, because the bits
 merged into are always zero, so the two are equivalent.
