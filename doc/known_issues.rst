@@ -73,3 +73,14 @@ Other weaknesses
   falling edge that the asynchronous reset waits for in simulation. It is not
   confirmed, and the default power-up of the TAP bench, which clocks TCK in
   reset, does not show it.
+* The whole-node formal checks are bounded: the shift words to depth 15 and
+  the frame beats to depth 17, which reach only the first shift words and
+  field beats of a frame, and stage B's wait with a core in error to depth 32.
+  The induction proofs of stage A and stage B hold beyond these depths, but
+  they do not cover the wiring between the stages or the wait bound.
+* Stage A is proved only with a mode change offered once every field bit of
+  the old layout has left the assembler. Its wait for the old shift words
+  (``old_left_q``) is covered by no proof, and a planted fault there was not
+  found.
+* The lane proof of the ingress covers the gearbox alone, not the port
+  register, the framer or the CRC check.
