@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Build the benches with line, branch and user coverage, run a test list and
-report the figures of the RTL under rtl/."""
+"""Build the benches with line, branch and user coverage, run a test list,
+report the figures of the RTL under rtl/ and every cover point of the test plan
+by name, and fail below the targets."""
 import argparse
 import os
 import re
@@ -16,12 +17,15 @@ import regress  # noqa: E402
 
 ROOT = regress.ROOT
 RTL_PREFIX = "rtl/"
+COVER_FILE = "dv/tb/tb_cover.sv"
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
 SUMMARY_LINE = re.compile(r"^\s*(line|branch|user)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$", re.M)
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
-# assertion-only code, constant functions and default items of complete case statements
-WAIVER_KINDS = (("`ifndef SYNTHESIS", "`endif"), ("function automatic", "endfunction"), ("default:", ";"),
-                ("default:", "end"))
-WAIVER_LINE = re.compile(r'^coverage_off\s+-file\s+"\*?([^"]+)"\s+-lines\s+(\d+)-(\d+)\s*$')
+PRAGMA_OFF = re.compile(r"/\*\s*verilator\s+coverage_off\s*\*/(.*)$")
+PRAGMA_ON = re.compile(r"/\*\s*verilator\s+coverage_on\s*\*/")
+REASON = re.compile(r"^\s*//\s*\S.*\S")
+KNOWN_ITEM = re.compile(r"^[*-]\s+``([^`]+)``", re.M)
 
 
 def fail(message):
@@ -30,31 +34,32 @@ def fail(message):
     sys.exit(1)
 
 
-def check_waivers(path):
-    """Each excluded range must still hold what its reason describes."""
-    lines = path.read_text().splitlines()
-    count = 0
-    for number, line in enumerate(lines, 1):
-        if not line.startswith("coverage_off"):
-            continue
-        match = WAIVER_LINE.match(line)
-        if not match:
-            fail(f"{path}:{number}: expected coverage_off -file \"FILE\" -lines FIRST-LAST")
-        above = number - 2
-        while above >= 0 and lines[above].startswith("coverage_off"):
-            above -= 1
-        if above < 0 or not lines[above].startswith("//"):
-            fail(f"{path}:{number}: an exclusion needs its reason in the comment above it")
-        source, first, last = match.group(1), int(match.group(2)), int(match.group(3))
-        text = (ROOT / source).read_text().splitlines() if (ROOT / source).is_file() else []
-        if len(text) < last or not any(text[first - 1].strip().startswith(begin) and text[last - 1].strip().endswith(end)
-                                       for begin, end in WAIVER_KINDS):
-            fail(f"{path}:{number}: lines {first}-{last} of {source} no longer hold exactly one excluded block")
-        count += 1
-    return count
+def check_exclusions():
+    """Every excluded region is a coverage_off pragma with its reason beside it,
+    closed by a coverage_on pragma in the same file."""
+    regions = []
+    for path in sorted((ROOT / RTL_PREFIX).rglob("*.sv")):
+        opened = None
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            name = f"{path.relative_to(ROOT)}:{number}"
+            off = PRAGMA_OFF.search(line)
+            if off:
+                if opened:
+                    fail(f"{name}: coverage_off inside the region opened at line {opened}")
+                if not REASON.match(off.group(1)):
+                    fail(f"{name}: coverage_off without a reason comment beside it")
+                opened = number
+                regions.append((name, off.group(1).strip().lstrip("/").strip()))
+            elif PRAGMA_ON.search(line):
+                if not opened:
+                    fail(f"{name}: coverage_on without a coverage_off above it")
+                opened = None
+        if opened:
+            fail(f"{path.relative_to(ROOT)}:{opened}: coverage_off never closed")
+    return regions
 
 
-def build(row, out_dir, waivers, jobs):
+def build(row, out_dir, jobs):
     key = regress.build_key(row)
     mdir = out_dir / key
     params = f"-GNumCores={row['cores']}" if row["cores"] else ""
@@ -62,7 +67,7 @@ def build(row, out_dir, waivers, jobs):
     command = ("verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique"
                " --coverage-line --coverage-user"
                " -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'"
-               f" -j {jobs} {waivers} -f {row['filelist']} --top-module {row['top']} {params}"
+               f" -j {jobs} -f {row['filelist']} --top-module {row['top']} {params}"
                f" -Mdir {mdir} -o sim")
     mdir.mkdir(parents=True, exist_ok=True)
     rc, _, timed_out, seconds = regress.execute(command, ROOT, 3600, out_dir / f"build-{key}.log")
@@ -98,7 +103,9 @@ def read_points(path):
         if "f" not in fields or "t" not in fields:
             fail(f"{path}:{number}: point without file or type")
         # Instances of one module in different benches are one point of the source.
-        fields.pop("h", None)
+        # A covergroup bin keeps its name there, without any instance.
+        if fields["t"] != "covergroup":
+            fields.pop("h", None)
         key = "".join(f"\x01{k}\x02{v}" for k, v in sorted(fields.items()))
         points[key] = points.get(key, 0) + int(match.group(2))
     return points
@@ -131,8 +138,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="?", default=str(ROOT / "dv/tests/coverage.tsv"))
     parser.add_argument("--out", default="build/cov")
-    parser.add_argument("--waivers", default="rtl/lint/coverage_waivers.vlt")
+    parser.add_argument("--known", default=str(ROOT / "doc/known_issues.rst"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--build-jobs", type=int, default=None, help="threads of each build, --jobs if not given")
     args = parser.parse_args()
     signal.signal(signal.SIGTERM, regress.stop)
     signal.signal(signal.SIGINT, regress.stop)
@@ -140,7 +148,7 @@ def main():
     out_dir = ROOT / args.out
     (out_dir / "dat").mkdir(parents=True, exist_ok=True)
 
-    waived = check_waivers(ROOT / args.waivers)
+    regions = check_exclusions()
     rows = regress.read_rows(args.tests)
     if not rows:
         fail(f"{args.tests} holds no test")
@@ -149,12 +157,14 @@ def main():
         fail(f"rows not of kind verilator: {' '.join(wrong)}")
 
     # build every bench once, in parallel
+    # the largest bench starts first
     groups = {}
-    for row in rows:
+    for row in sorted(rows, key=lambda r: -int(r["cores"] or 0)):
         groups.setdefault(regress.build_key(row), row)
-    share = max(1, args.jobs // len(groups))
-    with ThreadPoolExecutor(len(groups)) as pool:
-        errors = [e for e in pool.map(lambda r: build(r, out_dir, args.waivers, share), groups.values()) if e]
+    # Each build gets every thread, because the front end of a large bench runs on one thread
+    # while the others compile.
+    with ThreadPoolExecutor(min(len(groups), args.jobs)) as pool:
+        errors = [e for e in pool.map(lambda r: build(r, out_dir, args.build_jobs or args.jobs), groups.values()) if e]
     if errors:
         fail("; ".join(errors))
 
@@ -204,7 +214,7 @@ def main():
                    max(1, files[f]["line"][1] + files[f]["branch"][1]))
     report = ["RTL line and branch coverage (files under rtl/ only, testbench files excluded)",
               f"tests: {len(rows)} from {args.tests}, benches: {' '.join(groups)}",
-              f"exclusions: {waived} ranges in {args.waivers}, packages hold no point", "",
+              f"exclusions: {len(regions)} coverage_off regions in rtl/, each with its reason", "",
               f"{'file':40s} {'lines':>23s} {'branches':>23s}"]
     for name in order:
         line, branch = files[name]["line"], files[name]["branch"]
@@ -216,9 +226,54 @@ def main():
                f"cover properties in the RTL hit: {user[0]} of {user[1]}"]
     if unmeasured:
         report.append(f"modules of rtl/cpn.f without any point: {' '.join(unmeasured)}")
+    report += ["", "ten least covered files:"] + [f"  {name}" for name in order[:10]]
+
+    # cover points of the test plan and of the RTL, by name
+    known = set(KNOWN_ITEM.findall(Path(args.known).read_text())) if Path(args.known).is_file() else set()
+    covers = {}
+    for key, count in points.items():
+        source, kind = field(key, "f"), field(key, "t")
+        if source == COVER_FILE and kind == "covergroup":
+            name = field(key, "h")
+        elif kind == "user" and (source == COVER_FILE or source.startswith(RTL_PREFIX)):
+            name = field(key, "o")
+        else:
+            continue
+        covers[name] = covers.get(name, 0) + count
+    if not any(field(k, "f") == COVER_FILE for k in points):
+        fail(f"no cover point of {COVER_FILE} in {merged}")
+    report += ["", f"{'cover point':56s} hits"]
+    for name in sorted(covers):
+        report.append(f"{name:56s} {covers[name]}")
+    unhit = sorted(n for n, count in covers.items() if count == 0)
+    listed = [n for n in unhit if n in known]
+    missed = [n for n in unhit if n not in known]
+    for name in sorted(n for n in known & set(covers) if covers[n] > 0):
+        report.append(f"known issue  {name}  now hit: take it off the known-issues list")
+    for name in listed:
+        report.append(f"known issue  {name}  not hit")
+    for name in missed:
+        report.append(f"failed  {name}  cover point not hit")
+
+    line_share = 100.0 * line[0] / line[1] if line[1] else 0.0
+    branch_share = 100.0 * branch[0] / branch[1] if branch[1] else 0.0
+    below = []
+    if line_share < LINE_TARGET:
+        below.append(f"lines {line_share:.1f} % below {LINE_TARGET:.0f} %")
+    if branch_share < BRANCH_TARGET:
+        below.append(f"branches {branch_share:.1f} % below {BRANCH_TARGET:.0f} %")
+    report += ["", f"lines {line_share:.1f} % (target {LINE_TARGET:.0f} %), branches {branch_share:.1f} % "
+               f"(target {BRANCH_TARGET:.0f} %), cover points hit {len(covers) - len(unhit)} of {len(covers)}"
+               f" ({len(listed)} listed as known issues)"]
     report.append(f"annotated sources: {args.out}/annotated, wall time {time.monotonic() - started:.0f} s")
     (out_dir / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
+    for reason in below:
+        print(f"coverage: {reason}")
+    if below or missed:
+        print("coverage: FAILED")
+        return 1
+    print("coverage: passed")
     return 0
 
 

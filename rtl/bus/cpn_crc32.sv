@@ -10,6 +10,7 @@ module cpn_crc32
 
   // The step is linear in crc_i ^ word_i, so every result bit is one balanced
   // xor tree over a row of a constant matrix.
+  /* verilator coverage_off */  // constant function, runs at elaboration only
   function automatic matrix_t step_matrix();
     matrix_t             rows;
     logic    [WordW-1:0] column;
@@ -22,6 +23,7 @@ module cpn_crc32
     end
     return rows;
   endfunction
+  /* verilator coverage_on */
 
   localparam matrix_t StepMatrix = step_matrix();
 

@@ -376,6 +376,7 @@ module cpn_core_slice
 
   // port checks
 `ifndef SYNTHESIS
+  /* verilator coverage_off */  // assertion bookkeeping, never synthesized
   localparam int unsigned RunW = SettleW + 1;
   localparam int unsigned OwedW = $clog2(RespDepth + 2);
 
@@ -407,6 +408,7 @@ module cpn_core_slice
       owed_q <= owed_q + OwedW'(word_take) - OwedW'(resp_taken);
     end
   end
+  /* verilator coverage_on */
 `endif
 
   `CPN_ASSERT(SliceShiftNeedsScanEnable, shift_o |-> scan_en_o, clk_i, rst_ni)

@@ -49,9 +49,11 @@ module cpn_owner
           owner_d = OwnerIdle;
         end
       end
+      /* verilator coverage_off */  // every state value is listed above
       default: begin
         owner_d = OwnerIdle;
       end
+      /* verilator coverage_on */
     endcase
   end
 

@@ -181,10 +181,12 @@ module cpn_seq
             index_d = '0;
           end
         end
+        /* verilator coverage_off */  // every state value is listed above
         default: begin
           phase_d = PhaseMask;
           index_d = '0;
         end
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -258,6 +258,7 @@ module cpn_node
   assign idle_o = (owed_q == '0) && !extract_busy;
 
 `ifndef SYNTHESIS
+  /* verilator coverage_off */  // assertion bookkeeping, never synthesized
   // bits of shift words given to the sequencer and not yet answered
   logic [OwedW-1:0] sent_bits_q;
   logic [OwedW-1:0] word_width;
@@ -340,6 +341,7 @@ module cpn_node
   end
   `CPN_ASSERT(NodeStaleNoField,
               in_take && is_data_header && verdict == VerdictStale |=> !field_active, clk_i, rst_ni)
+  /* verilator coverage_on */
 `endif
 
 endmodule

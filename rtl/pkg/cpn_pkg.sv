@@ -231,6 +231,7 @@ package cpn_pkg;
 
   typedef logic [CheckW-1:0][CheckInW-1:0] check_matrix_t;
 
+  /* verilator coverage_off */  // constant function, runs at elaboration only
   function automatic check_matrix_t header_check_matrix();
     check_matrix_t              rows;
     logic          [CheckW-1:0] column;
@@ -243,6 +244,7 @@ package cpn_pkg;
     end
     return rows;
   endfunction
+  /* verilator coverage_on */
 
   function automatic logic [WordW-1:0] crc32_word(input logic [WordW-1:0] crc_in,
                                                   input logic [WordW-1:0] word);

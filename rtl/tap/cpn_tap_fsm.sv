@@ -31,7 +31,9 @@ module cpn_tap_fsm
       PauseIr:        state_d = tms_i ? Exit2Ir : PauseIr;
       Exit2Ir:        state_d = tms_i ? UpdateIr : ShiftIr;
       UpdateIr:       state_d = tms_i ? SelectDrScan : RunTestIdle;
+      /* verilator coverage_off */  // every state value is listed above
       default:        state_d = TestLogicReset;
+      /* verilator coverage_on */
     endcase
   end
 
