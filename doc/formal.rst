@@ -345,11 +345,15 @@ field when it lies between the span's first and last bit), and it keeps the
 field bits taken and not yet sent in shift words. A free pick input marks one
 field bit as its beat is taken, at a bit number that is held constant, and
 the number of field bits ahead of it is recorded. The mode in force follows
-the segment switches taken.
+the segment switches taken, and the harness also keeps the old mode and the
+field bits of the old layout still to leave, which leave first at the old
+width.
 
-A mode change is offered on a header only when every field bit taken before it
-has left in shift words and no earlier change is still on its way, and it
-turns the end marker on exactly when the new mode is off. Field bits are
+A mode change is offered on a header only between whole shift words of the
+layout in force, as a frame always ends, and only when no earlier change is
+still on its way through the unit (this condition reads the unit's A1, A2 and
+boundary registers). It turns the end marker on exactly when the new mode is
+off. Field bits are
 offered only while the mode in force is not off. The shift-word and entry
 ready inputs and the word credit are free. The unit never looks at payload
 bits, so every beat not picked carries zeros.
@@ -361,10 +365,12 @@ bits, so every beat not picked carries zeros.
      - Statement
    * - field bit to shift word
      - the picked bit leaves in the shift word and at the bit given by the
-       field bits ahead of it and the shift-word width of its mode
+       field bits ahead of it and the shift-word widths of the words before
+       it
    * - shift words
      - a shift word leaves only when at least a word's worth of field bits
-       has been taken and not sent, in the mode in force, with zero above bit
+       has been taken and not sent, in the old mode while bits of the old
+       layout remain and in the new mode after them, with zero above bit
        ``W - 1``
    * - end marker
      - an end marker is offered only with no field bit pending and the mode
@@ -372,9 +378,10 @@ bits, so every beat not picked carries zeros.
 
 Helper assertions tie the harness to the pipeline registers, the assembler
 (its fill, zeros above the fill, the room and word flags) and the layout
-switch registers, and place the picked bit in step A1, step A2 or the
-assembler. The induction closes at depth 4. The proof runs at depth 8, so its
-base case also finds faults a few words deep.
+switch registers (the old bits left equal the harness's count), and place the
+picked bit in step A1, step A2 or the assembler. The induction closes at depth
+4. The proof runs at depth 8, so its base case also finds faults a few words
+deep.
 
 Stage B
 ~~~~~~~
@@ -495,11 +502,10 @@ Not proved
   change, a refused permit, a stale packet, more than one record or a frame
   longer than 3 words. The node's real sizes cannot be reduced, because they
   are package constants.
-- Stage A with a mode change while field bits of the old layout are still in
-  the assembler. The proof offers a change only once they have all left, so
-  the wait for the old words (``old_left_q``) is not exercised; a switch that
-  ignores it was planted and not found. The simulation testbench keeps the
-  same rule.
+- Stage A with a second mode change offered while the first is still on its
+  way through the unit. The node's epoch unit can send two such headers close
+  together, and stage A then holds the second in step A2; the proof does not
+  offer it.
 - Stage B progress with a sequencer that is not in error. The bound there
   holds only when the sequencer answers within 4 cycles, as the node's own
   check ``NodeWaitBounded`` states.
@@ -516,6 +522,8 @@ starts one bit late in the extract barrel (stage A and node shift words), a
 compare word shifted out one bit short (stage A), response bits inserted at
 ``hi`` instead of ``lo`` (stage B and node beats), a read pointer advanced by
 ``hi`` (stage B), an insert mask one bit short (stage B) and a stage B that
-waits for one response bit more than it needs (progress). An assembler merge by
+waits for one response bit more than it needs (progress). A mode switch that
+does not wait for the old layout's shift words (stage A) leaves the proof at
+depth 8 undecided, which fails the run, and a bounded run finds it at step 9. An assembler merge by
 exclusive or instead of or was also planted and not found, because the bits
 merged into are always zero, so the two are equivalent.

@@ -78,9 +78,8 @@ Other weaknesses
   field beats of a frame, and stage B's wait with a core in error to depth 32.
   The induction proofs of stage A and stage B hold beyond these depths, but
   they do not cover the wiring between the stages or the wait bound.
-* Stage A is proved only with a mode change offered once every field bit of
-  the old layout has left the assembler. Its wait for the old shift words
-  (``old_left_q``) is covered by no proof, and a planted fault there was not
-  found.
+* Stage A is proved only with a mode change offered when no earlier change
+  is still on its way through the unit, so two mode changes close together
+  are covered by simulation alone.
 * The lane proof of the ingress covers the gearbox alone, not the port
   register, the framer or the CRC check.

@@ -1,7 +1,7 @@
 // Stage A alone. One field bit is picked as its beat is taken, and it must
 // leave in the shift word and at the bit that the field bits ahead of it give.
-// A mode change is offered only when every field bit of the old layout has
-// left and no other change is on its way.
+// A mode change is offered only between whole shift words of the old layout
+// and when no other change is on its way.
 module cpn_node_extract_formal
   import cpn_pkg::*;
   import cpn_node_pkg::*;
@@ -80,6 +80,10 @@ module cpn_node_extract_formal
   mode_e               mode_q;
   mode_e               old_mode_q;
   logic [PendingW-1:0] pending_q;
+  logic [PendingW-1:0] old_pending_q;
+  logic [PendingW-1:0] new_width;
+  logic [PendingW-1:0] old_width;
+  mode_e               word_mode;
   logic [PendingW-1:0] ahead_q;
   logic                tracking_q;
   logic [PendingW-1:0] width;
@@ -87,7 +91,11 @@ module cpn_node_extract_formal
   logic                pick;
   logic                picked_pop;
 
-  assign width = (mode_q == ModeCompare) ? PendingW'(CompareWordBits) : PendingW'(StreamWordBits);
+  // shift words of the old layout leave first, at the old width
+  assign new_width = (mode_q == ModeCompare) ? PendingW'(CompareWordBits) : PendingW'(StreamWordBits);
+  assign old_width = (old_mode_q == ModeCompare) ? PendingW'(CompareWordBits) : PendingW'(StreamWordBits);
+  assign width = (old_pending_q != '0) ? old_width : new_width;
+  assign word_mode = (old_pending_q != '0) ? old_mode_q : mode_q;
   assign popped = pop ? width : '0;
   assign pick = take && pick_i && pick_in_field && !tracking_q;
   assign picked_pop = pop && tracking_q && ahead_q < width;
@@ -98,6 +106,7 @@ module cpn_node_extract_formal
       mode_q <= ModeOff;
       old_mode_q <= ModeOff;
       pending_q <= '0;
+      old_pending_q <= '0;
       ahead_q <= '0;
       tracking_q <= 1'b0;
     end else begin
@@ -107,6 +116,9 @@ module cpn_node_extract_formal
       if (take && switch_i.valid) begin
         mode_q <= switch_i.mode;
         old_mode_q <= mode_q;
+        old_pending_q <= pending_q - popped;
+      end else if (pop && old_pending_q != '0) begin
+        old_pending_q <= old_pending_q - old_width;
       end
       pending_q <= pending_q + (take ? PendingW'(field_bits) : '0) - popped;
       if (pick) begin
@@ -198,20 +210,25 @@ module cpn_node_extract_formal
       && (!tracking_q || at_a1 || at_a2 || at_store);
 
   assign layout_hold = (32'(a1_switch) + 32'(a2_switch) + 32'(u_extract.boundary_q)) <= 1
-      && (!a1_switch || (u_extract.count_q == '0 && a2_bits == '0
+      && (!a1_switch || (old_pending_q == PendingW'(u_extract.count_q) + a2_bits
                          && u_extract.a1_switch_q.mode == mode_q))
-      && (!a2_switch || (u_extract.count_q == '0 && u_extract.a2_count_q == '0
+      && (!a2_switch || (old_pending_q == PendingW'(u_extract.count_q) && u_extract.a2_count_q == '0
                          && u_extract.a2_switch_q.mode == mode_q))
       && (!a1_switch || !u_extract.a1_field_q)
       && (!a1_switch || u_extract.a1_switch_q.marker == (mode_q == ModeOff))
       && (!a2_switch || u_extract.a2_switch_q.marker == (mode_q == ModeOff))
       && (!u_extract.boundary_q || u_extract.marker_q == (mode_q == ModeOff))
       && (!u_extract.marker_q || u_extract.boundary_q)
-      && (!u_extract.boundary_q || (u_extract.old_left_q == '0 && u_extract.next_mode_q == mode_q))
+      && (!u_extract.boundary_q || (PendingW'(u_extract.old_left_q) == old_pending_q
+                                    && u_extract.next_mode_q == mode_q))
+      && (a1_switch || a2_switch || u_extract.boundary_q || old_pending_q == '0)
+      && old_pending_q % old_width == '0
+      && old_pending_q <= pending_q
       && (!(a1_switch || a2_switch || u_extract.boundary_q) || u_extract.current_mode_q == old_mode_q)
       && (a1_switch || a2_switch || u_extract.boundary_q || u_extract.current_mode_q == mode_q)
       && mode_q != ModeRsvd
-      && (mode_q != ModeOff || pending_q == '0);
+      && (mode_q != ModeOff || pending_q == old_pending_q)
+      && (old_mode_q != ModeOff || old_pending_q == '0);
 
   assign helpers_hold = pipeline_hold && layout_hold;
 
@@ -221,7 +238,8 @@ module cpn_node_extract_formal
 
   assign checked = rst_ni & started_q;
   assign held = checked & live_q;
-  assign switch_allowed = pending_q == '0 && !a1_switch && !a2_switch && !u_extract.boundary_q;
+  assign switch_allowed = (pending_q - (pop ? width : '0)) % new_width == '0 && !a1_switch && !a2_switch
+      && !u_extract.boundary_q;
 
 `ifdef FORMAL
   // environment
@@ -263,7 +281,7 @@ module cpn_node_extract_formal
     if (checked) begin
       if (pop) begin
         assert (pending_q >= width);
-        assert (word.mode == mode_q);
+        assert (word.mode == word_mode);
         assert ((word.data >> width) == '0);
       end
       if (picked_pop) begin
@@ -283,6 +301,7 @@ module cpn_node_extract_formal
       cover (picked_pop && mode_q == ModeStream && pending_q >= PendingW'(64));
       cover (word_valid && word.last && word_ready_i);
       cover (picked_pop && mode_q == ModeCompare && old_mode_q == ModeStream);
+      cover (picked_pop && u_extract.boundary_q && u_extract.old_left_q != '0 && mode_q != ModeOff);
     end
   end
 `else
@@ -297,7 +316,7 @@ module cpn_node_extract_formal
   ExtractPickEnv: assume property (@(posedge clk_i) disable iff (!rst_ni)
     pick |-> beat_i.data[pick_bit_i] == chosen_value_i);
   ExtractWordSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop |-> pending_q >= width && word.mode == mode_q && (word.data >> width) == '0);
+    pop |-> pending_q >= width && word.mode == word_mode && (word.data >> width) == '0);
   ExtractPickedSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
     picked_pop |-> word.data[ahead_q[4:0]] == chosen_value_i);
   ExtractMarkerSva: assert property (@(posedge clk_i) disable iff (!rst_ni)
