@@ -89,6 +89,6 @@ mutants:
 model:
 	dv/murphi/run.sh build/model
 
-# formal proofs of the stage wrappers, the owner arbiter and the handshake
+# formal proofs, two at a time, one line each; fails on any proof not passed
 formal:
 	$(PYTHON) formal/run.py build/formal
