@@ -52,37 +52,37 @@ Proofs
      - ``Depth`` = 3, 2-bit words
      - abc pdr
      - full
-     - 6.5 s
+     - 5.0 s
    * - ``cpn_fifo_depth4``
      - ``Depth`` = 4, 2-bit words
      - abc pdr
      - full
-     - 6.0 s
+     - 4.1 s
    * - ``cpn_skid``
      - 2-bit words
      - abc pdr
      - full
-     - 1.6 s
+     - 1.1 s
    * - ``cpn_owner``
      - one slice
      - abc pdr
      - full
-     - 1.0 s
+     - 0.7 s
    * - ``cpn_handshake_rules``
      - ``SyncStages`` = 2
      - abc pdr
      - full
-     - 0.9 s
+     - 1.0 s
    * - ``cpn_handshake_timer``
      - ``SyncStages`` = 2, 16-bit timeout
      - smtbmc yices
      - full, 4-induction
-     - 1.3 s
+     - 1.0 s
    * - ``cpn_gearbox_prove``
      - 8, 16 and 32 lanes, 16 bytes numbered
      - abc pdr
      - full
-     - 3.6 s
+     - 2.8 s
    * - ``cpn_gearbox_reach``
      - as above
      - smtbmc yices
@@ -92,60 +92,60 @@ Proofs
      - 8, 16 and 32 lanes
      - smtbmc bitwuzla
      - full, k-induction run at depth 10
-     - 17.4 s
+     - 13.1 s
    * - ``cpn_egress_reach``
      - as above
      - smtbmc yices
      - covers reached by step 16
-     - 2.1 s
+     - 1.9 s
    * - ``cpn_node_extract_prove``
      - stage A, real sizes
      - smtbmc bitwuzla
      - full, k-induction run at depth 8
-     - 53.1 s
+     - 48.8 s
    * - ``cpn_node_extract_reach``
      - as above
      - smtbmc yices
      - covers reached by step 20
-     - 1.9 s
+     - 2.2 s
    * - ``cpn_node_insert_prove``
      - stage B, real sizes
      - smtbmc bitwuzla
      - full, k-induction run at depth 6
-     - 14.2 s
+     - 9.4 s
    * - ``cpn_node_insert_reach``
      - as above
      - smtbmc yices
      - covers reached by step 16
-     - 1.5 s
+     - 1.4 s
    * - ``cpn_node_words``
      - whole node, 2 frames of 1 to 3 words, one record
      - smtbmc bitwuzla
      - bounded, depth 15
-     - 33.8 s
+     - 38.8 s
    * - ``cpn_node_beats``
      - as above
      - smtbmc bitwuzla
      - bounded, depth 17
-     - 50.6 s
+     - 55.1 s
    * - ``cpn_node_progress``
      - as above, core in error
      - abc bmc3
      - bounded, depth 32
-     - 41.1 s
+     - 43.2 s
    * - ``cpn_node_reach``
      - as above
      - smtbmc yices
      - covers reached by step 18
-     - 17.1 s
+     - 18.3 s
    * - ``cpn_node_wait``
      - as above, core in error
      - smtbmc yices
      - covers reached by step 32
-     - 5.9 s
+     - 7.5 s
 
 The times were measured by ``make formal`` on one run, two proofs at a time.
-The whole run took 2 minutes 27 seconds.
+The whole run took 2 minutes 25 seconds.
 
 FIFO and skid buffer
 --------------------
