@@ -7,7 +7,7 @@ PYTHON ?= python3
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: lint elab test encode-rate ring-table-check mutants model payload-share formal coverage pattern-coverage
+.PHONY: lint elab patterns test encode-rate ring-table-check mutants model payload-share formal coverage pattern-coverage
 
 # lint: Verilator and slang at every size
 lint: $(addprefix lint-verilator-,$(SIZES)) $(addprefix lint-slang-,$(SIZES))
@@ -59,22 +59,28 @@ $(PATTERN_DIR)/diag2.pat:
 	@mkdir -p $(PATTERN_DIR)
 	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 3 --seed 22 --wrong 2:5 --wrong 3:19:ff --out $@
 
+patterns: $(PATTERN_SETS)
+
 # REGRESS_ARGS narrows a run, for example REGRESS_ARGS="--only top_reset --jobs 2"
 test: $(PATTERN_SETS)
 	$(PYTHON) dv/regress.py dv/tests/regress.tsv $(REGRESS_ARGS)
 
-# the 200-pattern payload-share runs at 16 tiles, about a quarter of an hour each
+# the 200-pattern payload-share runs at 16 tiles in Verilator, with the figures printed
+REGRESS_BUILD = $(if $(CPN_BUILD),$(CPN_BUILD),build/regress)
+MEASURE_LOGS = $(REGRESS_BUILD)/top_payload_share_200_c16.log $(REGRESS_BUILD)/top_payload_share_noreload_200_c16.log
+
 payload-share:
-	$(PYTHON) dv/regress.py dv/tests/measure.tsv
+	$(PYTHON) dv/regress.py dv/tests/measure.tsv $(MEASURE_ARGS)
+	@grep -h -E '^payload_share(_noreload)?: ' $(MEASURE_LOGS)
 
 # stuck-at coverage of a 20-pattern compare set on the capture netlist
 pattern-coverage:
 	@mkdir -p $(PATTERN_DIR)
 	$(PYTHON) dv/pattern/cpn_pattern.py write-set --mode compare --mask-reload 1 --patterns 20 --seed 1 --grade --out $(PATTERN_DIR)/compare20.pat
 
-# line and branch coverage of the RTL in Verilator, outside CI
+# line and branch coverage of the RTL and the cover points, in Verilator
 coverage: $(PATTERN_SETS)
-	$(PYTHON) dv/coverage.py dv/tests/coverage.tsv --out build/cov
+	$(PYTHON) dv/coverage.py dv/tests/coverage.tsv --out build/cov $(COVERAGE_ARGS)
 
 encode-rate:
 	$(PYTHON) dv/pattern/cpn_pattern.py encode-rate $(ENCODE_RATE_ARGS)
@@ -82,8 +88,9 @@ encode-rate:
 ring-table-check:
 	$(PYTHON) dv/pattern/ring_table.py --check
 
-mutants:
-	$(PYTHON) dv/mutants/run.py --units dv/mutants/units_ready.txt
+# MUTANT_ARGS narrows a run, for example MUTANT_ARGS="--only M006 --jobs 2"
+mutants: $(PATTERN_SETS)
+	$(PYTHON) dv/mutants/run.py --units dv/mutants/units_ready.txt $(MUTANT_ARGS)
 
 # protocol models, outside CI
 model:
