@@ -54,6 +54,7 @@ def run(out, sby, task):
     started = time.monotonic()
     proc = subprocess.Popen(command, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, start_new_session=True)
+    missing = "NO RESULT"
     try:
         log, _ = proc.communicate(timeout=LIMIT)
     except subprocess.TimeoutExpired:
@@ -61,8 +62,9 @@ def run(out, sby, task):
         os.killpg(proc.pid, signal.SIGKILL)
         proc.communicate()
         log = ""
+        missing = "TIMEOUT"
     done = re.search(r"DONE \((\w+), rc=\d+\)", log)
-    return name, done.group(1) if done else "TIMEOUT", time.monotonic() - started
+    return name, done.group(1) if done else missing, time.monotonic() - started
 
 
 def describe(options, engine):
