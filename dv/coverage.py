@@ -63,10 +63,11 @@ def build(row, out_dir, jobs):
     key = regress.build_key(row)
     mdir = out_dir / key
     params = f"-GNumCores={row['cores']}" if row["cores"] else ""
-    # same flags as the regression's Verilator rows, plus coverage
+    # the regression's Verilator flags and coverage, with the C++ unoptimized because the
+    # 16-core bench compiles for longer than its tests run
     command = ("verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique"
                " --coverage-line --coverage-user"
-               " -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'"
+               " -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0'"
                f" -j {jobs} -f {row['filelist']} --top-module {row['top']} {params}"
                f" -Mdir {mdir} -o sim")
     mdir.mkdir(parents=True, exist_ok=True)
