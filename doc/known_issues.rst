@@ -11,10 +11,8 @@ No test of the regression list fails at present.
 Features not yet complete
 -------------------------
 
-* Line and branch coverage (``make coverage``), the formal proofs
-  (``make formal``) and the protocol models (``make model``) run outside CI.
-  The layout flow, equivalence checks and gate-level simulation are not
-  built.
+* The protocol models (``make model``) run outside CI. The layout flow,
+  equivalence checks and gate-level simulation are not built.
 
 Weaknesses found by the protocol models
 ---------------------------------------
@@ -32,6 +30,52 @@ that the design does not have yet. These are open:
   refusal of a register launch, follows the nodes' rules as built, so it
   shares the two weaknesses above.
 
+Cover points
+------------
+
+The loss events of the epoch protocol, a rejected CONFIG or a SYNC after a
+header error retiring the layout sets, have no register or port in the
+specification yet. Their cover points are written against an input of the
+cover module that is tied low, and are counted as not hit until that input is
+connected to the flag that shows the retired set:
+
+* ``LossRejectRetiresSets``: not yet hooked, no observable flag for a set
+  retired by a rejected CONFIG packet.
+* ``LossResyncRetiresSets``: not yet hooked, no observable flag for a set
+  retired by a SYNC after a header error.
+
+These cover points are not hit by any test of the coverage list, so the
+stimulus they name is not yet tested:
+
+* ``StaleActiveLength``: no test sends a DATA packet with the active epoch,
+  no layout pending and another frame length.
+* ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
+  for its drain acknowledge.
+* ``cg_reset_tile.reset_state.tile_ctl_x_drain``: no tile-control reset while
+  a tile waits for its drain acknowledge.
+* ``cg_reset_tile.cp_state.drain``: no reset of either domain while a tile
+  waits for its drain acknowledge.
+* ``cg_reset_tile.reset_state.bus_x_isolate``: no bus reset while a tile waits
+  for its isolation acknowledge.
+* ``cg_reset_tile.reset_state.tile_ctl_x_isolate``: no tile-control reset
+  while a tile waits for its isolation acknowledge.
+* ``cg_reset_tile.cp_state.isolate``: no reset of either domain while a tile
+  waits for its isolation acknowledge.
+* ``cg_reset_tile.reset_state.bus_x_tile_reset``: no bus reset during a tile
+  reset handshake.
+* ``cg_reset_tile.reset_state.tile_ctl_x_tile_reset``: no tile-control reset
+  during a tile reset handshake.
+* ``cg_reset_tile.cp_state.tile_reset``: no reset of either domain during a
+  tile reset handshake.
+* ``cg_reset_tile.reset_state.bus_x_release_isolation``: no bus reset while
+  the isolation is released (a tile-control reset there is tested).
+* ``cg_reset_tile.reset_state.bus_x_release_drain``: no bus reset while the
+  drain is released after a test.
+* ``cg_reset_tile.reset_state.tile_ctl_x_release_drain``: no tile-control
+  reset while the drain is released after a test.
+* ``cg_reset_tile.cp_state.release_drain``: no reset of either domain while
+  the drain is released after a test.
+
 Mutants
 -------
 
@@ -42,11 +86,15 @@ RTL. These rows are open:
   buffer holds. The node stops offering shift words while eight are
   unanswered, which equals the sequencer's own limit, so the extra credit can
   never be used with the node in front of it, and no bench drives the
-  sequencer without the node.
+  sequencer without the node. An EQY run at the sequencer alone fails at
+  ``word_ready_o``, as it must with free inputs, and no proof over the node
+  and the core slice together has been made.
 * ``M029`` (waived): the reset value of the staged append flag becomes one.
   The flag is loaded by every LAUNCH write in the same edge that starts the
   launch, and the launch unit reads it only during a launch, so its reset
-  value is never seen.
+  value is never seen. An EQY run at the staging registers alone fails at
+  ``append_o``, where the reset value is visible, and no proof over the
+  registers and the launch unit together has been made.
 * ``M019`` survives its named test and every TAP test, including the test of
   APB and TAP accesses that meet. It waits for a test of the arbiter's
   arrival order when a TAP request has waited behind an APB one.

@@ -567,61 +567,116 @@ Coverage
 --------
 
 Line and branch coverage of the RTL is measured with Verilator, because the
-simulator counts none. ``make coverage`` builds ``tb_top`` at ``NumCores`` = 2,
-``tb_node`` and ``tb_apb`` with ``--coverage-line --coverage-user`` and the
-flags of the regression's Verilator rows, runs the tests listed in
+simulator counts none. ``make coverage`` builds ``tb_top`` at ``NumCores`` = 2
+and 16, ``tb_node``, ``tb_apb`` and ``tb_tap`` with ``--coverage-line
+--coverage-user`` and the flags of the regression's Verilator rows, except
+that the C++ is compiled without optimization (the 16-core bench takes longer
+to compile than its tests take to run). It runs the tests listed in
 ``dv/tests/coverage.tsv`` and merges their coverage files with
-``verilator_coverage``. It writes a summary per file to
-``build/cov/summary.txt`` and the annotated sources to
-``build/cov/annotated``. The target is not yet run in CI.
+``verilator_coverage``. It writes a summary per file, the ten least covered
+files and every cover point with its hit count to ``build/cov/summary.txt``,
+and the annotated sources to ``build/cov/annotated``. CI runs it.
 
-The list holds every 2-core top-level test of the regression and every node
-and APB bench test, with the seeds and pattern files of the regression rows.
-Verilator starts every state at a random value drawn from the seed.
+The list holds every top-level test of the regression at 2 and 16 cores
+(the payload share tests over 20 patterns), and every node, APB and TAP bench
+test, with the seeds and pattern files of the regression rows. Verilator
+starts every state at a random value drawn from the seed.
 
 Verilator's line points are blocks of statements (a process body, an arm of
 an ``if`` or a case item). Its branch points are the two arms of every
 conditional operator and the empty arm of every ``if`` without ``else``.
 Only points in files under ``rtl/`` enter the figures, so testbench files are
-excluded. The points of a module are merged over its instances and the three
-benches, but each parameter specialization keeps its own points. The cover properties of the RTL are counted apart from
-the figures. The cover points of the test plan are the checks that each test
-makes on its own stimulus (see Checks), so a passing test has reached them.
+excluded. The points of a module are merged over its instances and the
+benches, but each parameter specialization keeps its own points.
 
-The run fails and prints no figure when a build fails, a test does not pass,
-a run leaves no coverage file, a line of a coverage file cannot be read, or
-the sums per file differ from the totals of ``verilator_coverage``.
+The run fails when lines or branches fall below 90 %, when a cover point
+that the known-issues list does not name is not hit, when a build fails, a
+test does not pass, a run leaves no coverage file, a line of a coverage file
+cannot be read, or the sums per file differ from the totals of
+``verilator_coverage``. A listed cover point that is not hit is reported
+apart, and one that is hit is reported as ready to leave the list.
 
 Exclusions
 ~~~~~~~~~~
 
-Excluded code is listed in ``rtl/lint/coverage_waivers.vlt`` by file and
-lines, each group with its reason, and the run fails when a listed range no
-longer holds the block it names.
+Excluded code sits between a ``/* verilator coverage_off */`` pragma, with
+its reason in a comment on the same line, and a ``/* verilator coverage_on */``
+pragma in the same file. The run fails when an exclusion has no reason or is
+not closed.
 
 .. list-table:: Coverage exclusions
    :header-rows: 1
 
    * - Code
      - Reason
-   * - ```ifndef SYNTHESIS`` blocks of ``cpn_node``, ``cpn_apb_if`` and
-       ``cpn_core_slice``
+   * - ```ifndef SYNTHESIS`` blocks of ``cpn_node`` and ``cpn_core_slice``
      - bookkeeping for concurrent assertions only, never synthesized
-   * - ``step_matrix`` of ``cpn_crc32`` and ``check_matrix`` of
-       ``cpn_framer``
+   * - ``step_matrix`` of ``cpn_crc32`` and ``header_check_matrix`` of
+       ``cpn_pkg``
      - constant functions of a localparam, evaluated at elaboration
    * - ``default`` items of the state case statements of ``cpn_owner``,
-       ``cpn_seq`` (pattern phase), ``cpn_tap_fsm`` and ``cpn_tap_if``
+       ``cpn_seq`` (pattern phase) and ``cpn_tap_fsm``
      - every value of the state enum is listed, and the state is reset to and
        loaded with listed values only
+
+The assertion bookkeeping of ``cpn_apb_if`` (the ``pclk_i`` edge after a reset
+pulse) and the ``default`` item of the bus-side state case of ``cpn_tap_if``
+would be excluded for the same reasons, but carry no pragma yet, so they count
+in the figures.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are written in ``dv/tb/tb_cover.sv``, which
+is bound into ``tb_top``. Each is an SVA cover property or a covergroup bin,
+and the coverage run reports each by name from Verilator's coverage data
+(covergroup bins as ``group.point.bin``). The module watches the top-level
+ports, the tester's lane width and the reference model's ingress state, so
+each point names an event of the specification, not a state of the design.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``cg_width_mode.width_mode`` (six bins)
+     - payload bits taken for a core in stream or compare mode at bus width
+       8, 16 and 32
+   * - ``cg_field_span8.cp_span`` (``one``, ``two``, ``three``)
+     - payload bits taken at width 8 for a field that lies in exactly one,
+       two or three bus words of its frame
+   * - ``cg_reset_tile.reset_state`` (16 bins)
+     - ``rst_ni`` or ``tile_ctl_rst_ni`` falling while a tile is in each step
+       of its controller as the ports show it: idle, drain, isolate, isolated
+       (granted or quiesce, which the ports cannot tell apart), capture, tile
+       reset, release of isolation and release of drain
+   * - ``StaleNoLayout``, ``StaleUnknownEpoch``, ``StalePendingLength``,
+       ``StaleActiveLength``
+     - a stale DATA header with no layout applied, with an epoch of neither
+       set, or with the pending or active epoch and another frame length
+   * - ``StaleBehindConfig``
+     - a stale DATA header right behind the CRC word of a CONFIG packet
+   * - ``LossConfigRejected``, ``LossSyncAfterHeaderError``
+     - a CONFIG packet rejected while a layout is active or pending, and a
+       SYNC found after a header error
+   * - ``LossRejectRetiresSets``, ``LossResyncRetiresSets``
+     - the layout sets retired by those two losses (not yet observable)
+   * - ``LaunchRefusedPending``, ``LaunchRefusedActiveEpoch``
+     - a launch refused at the ingress behind a pending layout, or with the
+       active epoch, seen in ``LAUNCH_STATUS``
+   * - ``LaunchWriteRefused``, ``StageWriteRefused``
+     - a ``LAUNCH`` write or a staging write answered with PSLVERR while a
+       launch is outstanding
+   * - ``XHeavyCompareCapture``
+     - a capture of a compare-mode core whose tile has the X-heavy capture
+       function
+   * - ``CaptureStall``
+     - ``in_valid_i`` high and ``in_ready_o`` low while an OCC request is up
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were taken before the configuration staging and launch
-logic was added, and ``make coverage`` has not been run on the design since.
-
-.. list-table:: RTL coverage, ``make coverage``, 57 tests
+.. list-table:: RTL coverage, ``make coverage``, 78 tests
    :header-rows: 1
 
    * - Figure
@@ -629,37 +684,43 @@ logic was added, and ``make coverage`` has not been run on the design since.
      - Measured
    * - lines
      - at least 90 %
-     - 93.9 % (446 of 475 points)
+     - 95.8 % (888 of 927 points)
    * - branches
      - at least 90 %
-     - 92.1 % (672 of 730 points)
+     - 93.9 % (1,450 of 1,544 points)
+   * - cover points of the test plan and the RTL
+     - every one hit
+     - 42 of 58 hit, the other 16 listed in the known-issues list
    * - cover properties of the RTL
-     - all
-     - 2 of 3 (``ArbCoverTie`` not reached)
+     - every one hit
+     - 3 of 3
 
-.. list-table:: Least covered files
+.. list-table:: Ten least covered files
    :header-rows: 1
 
    * - File
      - Lines
      - Branches
-   * - ``rtl/tap/cpn_tap_fsm.sv``
-     - 8 of 18 (44.4 %)
-     - 8 of 34 (23.5 %)
-   * - ``rtl/tap/cpn_tap.sv``
-     - 13 of 27 (48.1 %)
-     - 7 of 16 (43.8 %)
-   * - ``rtl/tap/cpn_tap_if.sv``
-     - 16 of 19 (84.2 %)
-     - 24 of 40 (60.0 %)
-   * - ``rtl/regs/cpn_reg_arb.sv``
-     - 2 of 3 (66.7 %)
-     - 8 of 10 (80.0 %)
+   * - ``rtl/bus/cpn_launch.sv``
+     - 38 of 52 (73.1 %)
+     - 46 of 68 (67.6 %)
+   * - ``rtl/regs/cpn_reg_stage.sv``
+     - 23 of 34 (67.6 %)
+     - 12 of 16 (75.0 %)
+   * - ``rtl/regs/cpn_regs.sv``
+     - 84 of 96 (87.5 %)
+     - 72 of 80 (90.0 %)
+   * - ``rtl/core/cpn_core_slice.sv``
+     - 48 of 48
+     - 140 of 160 (87.5 %)
    * - ``rtl/node/cpn_node.sv``
-     - 9 of 9
-     - 22 of 24 (91.7 %)
+     - 51 of 51
+     - 120 of 136 (88.2 %)
+   * - ``rtl/node/cpn_node_epoch.sv``
+     - 255 of 255
+     - 455 of 476 (95.6 %)
    * - ``rtl/bus/cpn_framer.sv``
-     - 15 of 16 (93.8 %)
+     - 16 of 17 (94.1 %)
      - 18 of 18
    * - ``rtl/tile/cpn_tile_ctl.sv``
      - 37 of 37
@@ -667,12 +728,185 @@ logic was added, and ``make coverage`` has not been run on the design since.
    * - ``rtl/core/cpn_lbist_ctl.sv``
      - 14 of 14
      - 25 of 26 (96.2 %)
+   * - ``rtl/tap/cpn_tap_if.sv``
+     - 19 of 20 (95.0 %)
+     - 40 of 40
 
-Every other file reaches all its points. The TAP files stay low because no
-test of the list drives the TAP, so the register arbiter never sees a TAP
-request either. The two branch points missed in ``cpn_node`` belong to the specializations
-with ``NodeId`` 1 and 17, which never take the verdict-writing arm of node 0. The whole
-run, three builds included, took 335 s of wall time on 8 cores.
+Every other file reaches all its points. ``cpn_crc32`` and
+``cpn_phase_shifter`` hold no point. The missed points of the launch unit and
+the staging registers have not been analysed.
+
+The cover points not hit are the two loss events that have no flag yet, a
+stale DATA packet with the active epoch and another frame length, and the bus
+and tile-control resets in the drain, isolation, tile reset and release steps.
+The tests hit every width in both modes (4,246 to 47,065 samples per bin),
+fields over one, two and three bus words at width 8, both LAUNCH refusals at
+the ingress and both refused writes, X-heavy compare captures and capture
+stalls.
+
+The 78 tests took 369 s on three threads, the longest
+``top_reconfig_gap_c16`` with 62 s. The builds take far longer: the 16-core
+bench built with a single output group compiled for over 20 minutes on a busy
+machine, so the run gives each build as many output groups as threads.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is
+listed in ``dv/mutants/units_ready.txt`` to a copy of ``rtl/`` and ``dv/``
+under ``build/mutants/``, and runs the row's test on that copy in the
+simulator. Every named test must first pass on the unchanged design. A row
+is killed only when its test prints a FAIL line, including the cycle
+watchdog's, or an assertion fails. A build error, a crash or the wall-clock
+limit of the test list is no kill. ``MUTANT_ARGS="--only M006"`` runs one row
+(ids separated by commas run several). Each row names the shortest test that
+was seen to kill it, a node or APB bench test where one does, otherwise a
+2-core top-level test.
+
+.. list-table:: Mutant results, ``make mutants``, the simulator
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Test
+     - Result
+   * - ``M001``
+     - node
+     - ``node_random``
+     - killed, wrong restart flag on a shift word
+   * - ``M002``
+     - node
+     - ``node_random``
+     - killed, wrong data on a beat
+   * - ``M003``
+     - node
+     - ``node_random``
+     - killed, idle low after a packet
+   * - ``M004``
+     - node
+     - ``node_random``
+     - killed, wrong pending set
+   * - ``M005``
+     - node
+     - ``node_random``
+     - killed, no progress for 20,000 cycles (bench check)
+   * - ``M006``
+     - ingress
+     - ``top_smoke_c2``
+     - killed, wrong egress word
+   * - ``M007``
+     - ingress
+     - ``top_random_layouts_s1_c2``
+     - killed, wrong frame CRC at the egress
+   * - ``M008``
+     - ingress
+     - ``top_random_layouts_s1_c2``
+     - killed, wrong egress word
+   * - ``M009``
+     - ingress
+     - ``top_smoke_c2``
+     - killed, expected egress words never came
+   * - ``M010``
+     - egress
+     - ``top_crc_errors_c2``
+     - killed, cycle watchdog
+   * - ``M011``
+     - core
+     - ``top_compare_widths_c2``
+     - killed, wrong ``CORE_STATUS``
+   * - ``M012``
+     - core
+     - ``top_compare_widths_c2``
+     - killed, wrong chain contents at capture
+   * - ``M013``
+     - core
+     - ``top_compare_widths_c2``
+     - killed, wrong chain contents at capture
+   * - ``M014``
+     - core
+     - ``top_compare_widths_c2``
+     - survived, waived (see Known issues)
+   * - ``M015``
+     - core
+     - ``top_compare_widths_c2``
+     - killed, wrong egress word
+   * - ``M016``
+     - tile
+     - ``top_join_slow_drain_c2``
+     - killed, cycle watchdog
+   * - ``M017``
+     - tile
+     - ``top_tile_ctl_reset_lbist_capture_c2``
+     - killed, LBIST done too late after the tile-control reset
+   * - ``M018``
+     - tile
+     - ``top_tile_ctl_reset_ack_timeout_c2``
+     - killed, no restore timeout
+   * - ``M019``
+     - regs
+     - ``apb_registers_p20000``
+     - survived, listed (see Known issues)
+   * - ``M020``
+     - regs
+     - ``apb_registers_p20000``
+     - killed, APB access hung
+   * - ``M021``
+     - regs
+     - ``apb_long_bus_reset_p20000``
+     - killed, no PSLVERR in a bus reset
+   * - ``M022``
+     - lbist
+     - ``top_lbist_signature_c2``
+     - killed, LBIST done never set
+   * - ``M023``
+     - lbist
+     - ``top_tile_ctl_reset_lbist_capture_c2``
+     - killed, LBIST done too late after the tile-control reset
+   * - ``M024``
+     - lbist
+     - ``top_lbist_mixed_c2``
+     - killed, LBIST done never set
+   * - ``M025``
+     - diag
+     - ``top_diag_log_c2``
+     - killed, wrong ``DIAG_COUNT``
+   * - ``M026``
+     - owner
+     - ``top_owner_race_c2``
+     - killed, wrong ``ERR`` after a race start
+   * - ``M027``
+     - launch
+     - ``top_launch_basic_c2``
+     - killed, wrong ``LAUNCH_STATUS`` reset value
+   * - ``M028``
+     - launch
+     - ``top_launch_basic_c2``
+     - killed, wrong ``LAUNCH_STATUS`` reset value
+   * - ``M029``
+     - launch
+     - ``top_launch_race_c2``
+     - survived, waived (see Known issues)
+   * - ``M030``
+     - tap
+     - ``tap_registers``
+     - killed, register access through the TAP not done
+
+Every kill above is a FAIL line of the test or of the bench's own checks. Five
+rows name a shorter test than the one first chosen: ``M006`` and ``M009``
+(``top_smoke_c2``), ``M023`` (``top_tile_ctl_reset_lbist_capture_c2``, which
+kills it where ``top_lbist_signature_c2`` did not), ``M024``
+(``top_lbist_mixed_c2``) and ``M027`` and ``M028`` (``top_launch_basic_c2``).
+Each was run on its mutant copy, ``M024`` from a scratch copy of the table
+and the others with ``--only``.
+
+No equivalence proof was made for ``M014`` or ``M029``. An EQY run of each
+at its own unit (``cpn_seq`` and ``cpn_reg_stage``, PDR on every partition)
+cannot hold, because the unit shows the difference at its ports: the extra
+credit at ``word_ready_o`` with free inputs, and the reset value at
+``append_o``. The logic that hides each difference (the node's limit of
+unanswered shift words, and the launch unit that reads the flag only in a
+launch) lies in another branch of the hierarchy, so the smallest unit that
+could show equivalence is ``cpn_top``, which was not attempted.
 
 Model assumptions
 -----------------
