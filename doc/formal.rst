@@ -1,28 +1,38 @@
 Formal proofs
 =============
 
-Four blocks are proved with SymbiYosys at small sizes: the flop FIFO and the
+Eight blocks are proved with SymbiYosys, most at small sizes: the flop FIFO and the
 skid buffer placed at every stage boundary, the owner arbiter of a core slice,
-and the four-phase handshake of the tile controller. Each proof reads the
-unchanged RTL and a harness module in ``formal/`` that instantiates the block,
-drives every input freely, constrains only what the environment must obey and
-states the properties. The block's own concurrent assertions are left out of
-the proofs (``SYNTHESIS`` is defined) and run in simulation instead.
+the four-phase handshake, the tile controller with its sequencer, the ingress gearbox, the
+egress lanes and the network node. Each proof reads the unchanged RTL and a
+harness module in ``formal/`` that instantiates the block, drives every input
+freely, constrains only what the environment must obey and states the
+properties. The block's own concurrent assertions are left out of the proofs
+(``SYNTHESIS`` is defined) and run in simulation instead.
+The harnesses of the egress and of both node stages also assert, as helpers
+for the induction, facts about registers inside the block, which they read by
+hierarchical name.
 
 Yosys takes immediate assertions only, so every property is written twice in
 its harness: as an immediate assertion in a combinational block for the proof
 (under ``FORMAL``), and as a concurrent assertion for the simulator. A small
-testbench per harness (``formal/*_formal_tb.sv``) drives random traffic with
-resets in mid-traffic and a transfer in the first cycle after each reset, and
-prints ``TEST <name> PASS`` only if the checked events actually occurred.
+testbench per harness (``formal/*_formal_tb.sv``) drives random traffic,
+runs the block's own assertions along with the harness's, and prints
+``TEST <name> PASS`` only if the checked events actually occurred. Each of
+these testbenches is a row of the regression list (``formal_*_sim``).
+
+Where a proof is bounded, a cover task of the same harness shows that every
+check can be reached within the depth, so the bound is not vacuous.
 
 Running
 -------
 
-``make formal`` runs every ``.sby`` file and every task in it, with its work
-folders under ``build/formal``. It prints one line per proof with the engine,
-the result and the run time, and exits with an error if any proof fails, times
-out after 10 minutes or ends undecided.
+``make formal`` runs every ``.sby`` file and every task in it, two at a time,
+with its work folders under ``build/formal``. It prints one line per proof
+with the engine, the result with its depth and the run time, then the number
+of proofs passed, and exits with an error if any proof fails, times out after
+5 minutes or ends undecided. A cover task passes only when every cover
+statement is reached within its depth.
 
 Reset is free after the first cycle in every proof, so each property also
 holds across a reset at any point. The first cycle is always in reset.
@@ -84,9 +94,75 @@ Proofs
      - abc pdr
      - full
      - 122.2 s
+   * - ``cpn_gearbox_prove``
+     - 8, 16 and 32 lanes, 16 bytes numbered
+     - abc pdr
+     - full
+     - 2.8 s
+   * - ``cpn_gearbox_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 12
+     - 1.2 s
+   * - ``cpn_egress_prove``
+     - 8, 16 and 32 lanes
+     - smtbmc bitwuzla
+     - full, k-induction run at depth 10
+     - 13.1 s
+   * - ``cpn_egress_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 16
+     - 1.9 s
+   * - ``cpn_node_extract_prove``
+     - stage A, real sizes
+     - smtbmc bitwuzla
+     - full, k-induction run at depth 8
+     - 48.8 s
+   * - ``cpn_node_extract_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 20
+     - 2.2 s
+   * - ``cpn_node_insert_prove``
+     - stage B, real sizes
+     - smtbmc bitwuzla
+     - full, k-induction run at depth 6
+     - 9.4 s
+   * - ``cpn_node_insert_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 16
+     - 1.4 s
+   * - ``cpn_node_words``
+     - whole node, 2 frames of 1 to 3 words, one record
+     - smtbmc bitwuzla
+     - bounded, depth 15
+     - 38.8 s
+   * - ``cpn_node_beats``
+     - as above
+     - smtbmc bitwuzla
+     - bounded, depth 17
+     - 55.1 s
+   * - ``cpn_node_progress``
+     - as above, core in error
+     - abc bmc3
+     - bounded, depth 32
+     - 43.2 s
+   * - ``cpn_node_reach``
+     - as above
+     - smtbmc yices
+     - covers reached by step 18
+     - 18.3 s
+   * - ``cpn_node_wait``
+     - as above, core in error
+     - smtbmc yices
+     - covers reached by step 32
+     - 7.5 s
 
-The times come from one run of the proof script that ``make formal`` calls,
-on a shared machine under load.
+The times come from single runs of ``make formal``, two proofs at a time, on a
+shared machine under load. The whole run took about 2.5 minutes before the
+tile controller proofs were added, and the answer proof adds about 2 minutes.
 
 FIFO and skid buffer
 --------------------
@@ -251,6 +327,236 @@ before, or never again. An acknowledge may thus stay high from before a reset
 for ever, or never answer, but it cannot toggle on its own, because a far side
 that toggles its acknowledge can keep a wait from ever timing out.
 
+Ingress gearbox
+---------------
+
+The gearbox turns lane transfers of 8, 16 or 32 bits into 32-bit words. All
+its inputs are free: the width setting, the lanes, the transfer strobe, the
+framer's synchronized flag and its packet boundary flag, so the proof covers
+all three widths and every change between them in one run.
+
+Bytes are numbered in stream order from the word boundary set by the last
+SYNC match, modulo 16. A chosen number and a chosen value are held constant,
+and the byte with that number is assumed to carry that value. The harness
+keeps the width in use by the rule of the Lanes and width section (a new
+setting takes effect only with no partial word held and the boundary flag
+high) and the last three bytes received, for the SYNC search.
+
+.. list-table:: Gearbox properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - byte order
+     - the word that completes the chosen byte's group of four carries it in
+       byte ``n mod 4``, so bytes are neither lost, duplicated nor reordered
+   * - word boundary
+     - while synchronized, a word is completed exactly when the byte count
+       reaches a multiple of four, and never without a transfer
+   * - width
+     - the width in use equals the modelled one, so it changes only between
+       packets and never with a partial word held
+   * - SYNC search
+     - while not synchronized, a word is completed exactly when the last 32
+       bits received in stream order equal the SYNC code, and that word is the
+       SYNC code
+
+The proof covers the gearbox alone. The port register, the framer and the CRC
+check of the ingress are not part of it.
+
+Egress lanes
+------------
+
+The egress is proved whole, with beats that it forwards unchanged: no launched
+beat, no header with verdict stale and no CRC word, each with a legal width
+that stays the same within a packet. The harness picks one beat as it enters
+(a free pick input) and holds its data and width constant. The egress does
+not look at the data of such beats, so every beat not picked carries zeros,
+which keeps the solver's work small.
+
+The harness counts the lane transfers owed for the words inside (four, two or
+one per word) and, when a word is picked, the transfers owed ahead of it.
+
+.. list-table:: Egress properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - lane order
+     - the picked word leaves right after the transfers owed ahead of it, as
+       four, two or one transfers of bits 7:0 to 31:24, 15:0 and 31:16, or
+       31:0, with the upper lanes low, so no byte is lost or duplicated and
+       each word leaves at the width of its own beat
+   * - occupancy
+     - at most 20 transfers are owed, and none leaves while none is owed
+   * - output hold
+     - an output transfer not taken stays valid and unchanged
+
+Because a packet arrives at one width, the width on the lanes changes only
+between packets.
+
+The proof is by k-induction. Helper assertions tie the harness to the
+egress: no packet is being dropped, every beat in the input skid buffer is
+one that is forwarded, the transfers owed equal those of the lane register and
+the entries of both skid buffers, and a picked word is found in exactly the
+entry that the transfers ahead of it point to, with its data, or in the lane
+register with the parts not yet sent. With these the induction closes at depth
+1. The proof runs at depth 10 so that its base case also finds faults a few
+words deep. The helpers are checked in simulation as well. PDR alone did not
+close within 5 minutes.
+
+Network node
+------------
+
+The node's two stages are proved alone by k-induction, and the whole node is
+checked by bounded proofs against a scripted source.
+
+Stage A
+~~~~~~~
+
+``cpn_node_extract`` is driven with free beats, a free process flag and a free
+legal span (first word and bit not after the last), as the epoch unit gives
+them. The harness counts payload words from the last other beat, so it knows
+the field bits of every beat from the span (frame bit ``32 * w + b`` is in the
+field when it lies between the span's first and last bit), and it keeps the
+field bits taken and not yet sent in shift words. A free pick input marks one
+field bit as its beat is taken, at a bit number that is held constant, and
+the number of field bits ahead of it is recorded. The mode in force follows
+the segment switches taken, and the harness also keeps the old mode and the
+field bits of the old layout still to leave, which leave first at the old
+width.
+
+A mode change is offered on a header only between whole shift words of the
+layout in force, as a frame always ends, and only when no earlier change is
+still on its way through the unit (this condition reads the unit's A1, A2 and
+boundary registers). It turns the end marker on exactly when the new mode is
+off. Field bits are
+offered only while the mode in force is not off. The shift-word and entry
+ready inputs and the word credit are free. The unit never looks at payload
+bits, so every beat not picked carries zeros.
+
+.. list-table:: Stage A properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - field bit to shift word
+     - the picked bit leaves in the shift word and at the bit given by the
+       field bits ahead of it and the shift-word widths of the words before
+       it
+   * - shift words
+     - a shift word leaves only when at least a word's worth of field bits
+       has been taken and not sent, in the old mode while bits of the old
+       layout remain and in the new mode after them, with zero above bit
+       ``W - 1``
+   * - end marker
+     - an end marker is offered only with no field bit pending and the mode
+       off
+
+Helper assertions tie the harness to the pipeline registers, the assembler
+(its fill, zeros above the fill, the room and word flags) and the layout
+switch registers (the old bits left equal the harness's count), and place the
+picked bit in step A1, step A2 or the assembler. The induction closes at depth
+4. The proof runs at depth 8, so its base case also finds faults a few words
+deep.
+
+Stage B
+~~~~~~~
+
+``cpn_node_insert`` is driven with free queue entries of any legal shape (a
+count of zero, or ``lo`` to ``hi`` with the count ``hi - lo + 1``), free
+responses of either width and a free output ready. A free pick input marks
+one bit of a response as it is accepted, at a bit number below the width and
+held constant, and the response bits ahead of it are recorded. Only the
+picked response bit is free, and all others are zero.
+
+.. list-table:: Stage B properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - response bit to frame bit
+     - the picked bit leaves in the beat whose field uses it, at ``lo`` plus
+       the field bits of that beat ahead of it
+   * - other bits
+     - every beat leaves with its tag and every bit outside its field as the
+       queue entry gave them
+   * - fill
+     - ``bits_o`` equals the response bits accepted less those used, and is
+       at most 128
+
+Helper assertions tie the harness to the disassembler's fill, pointers and
+room flag, place the picked bit in the store or the B2 register, and state
+that the B2 register holds the last entry taken. The induction closes at
+depth 4, and the proof runs at depth 6.
+
+Whole node
+~~~~~~~~~~
+
+The node is checked whole, with ``NodeId`` = 1, against a scripted source: a
+CONFIG packet with one record for the node, then a DATA packet of 2 frames of
+1 to 3 payload words, each frame followed by its CRC word. The epoch, frame
+length, mode, mask reload, bit offset and field width are free and held
+constant, and the record is legal: stream fields of 8 to 64 bits or compare
+fields of 24 to 72 bits (the most that fits), in whole shift words, at any bit
+offset that keeps the field inside the frame. The source offers its beats at
+random, the grant arrives at a free time, and the sequencer takes shift words
+and returns responses at random, so both sides apply backpressure. Responses
+are offered only for shift words already taken, in order.
+
+The node never looks at payload or response bits, so only the bits checked
+are left free and all other payload and response bits are zero.
+
+.. list-table:: Node properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - field bit to shift word
+     - bit ``i`` of shift word ``j`` of a chosen frame (``j`` counted from the
+       field's first shift word, ``i`` below the shift-word width) carries
+       frame bit ``offset + W * j + i`` of that frame, which has already
+       entered
+   * - shift words
+     - no end marker, no more than 2 times the field's shift words, the
+       record's mode and mask reload, restart on the first word only, and
+       zero above bit ``W - 1``
+   * - response bit to frame bit
+     - a chosen bit of a chosen beat leaves with bit ``i`` of response ``j``
+       of its frame when it is field bit ``W * j + i``, and unchanged
+       otherwise. The beat's tag leaves unchanged.
+   * - beat count
+     - no beat leaves that has not entered
+
+As ``j``, ``i``, the frame, the beat and the bit are free, every field bit
+leaves in exactly one shift word at its own place, and every response bit
+lands in its own field position, in both frames.
+
+These proofs are bounded. They add the epoch unit, the word queue, the
+response width queue and the skid buffers to the stage proofs, which is the
+wiring between the stages. Checking at the node's real sizes (a 16-entry word
+queue, 128-bit assembler and disassembler) with the layout free grows slow
+near step 15, so the shift-word check runs to depth 15 and the beat check to
+depth 17. The first shift word can leave at step 11 and the first field beat
+at step 13, so these proofs reach the first shift words and field beats of the
+first frame, and of the second frame only for the shortest frames, with every
+pattern of backpressure that fits. Beyond that the stage proofs and the
+simulation testbench cover the node.
+
+Stage B progress
+----------------
+
+The same harness, with the core in error as the Core slice section describes:
+the sequencer takes every shift word at once and offers the response to each,
+all zeros, no later than 4 cycles (``SeqLatency``) after it took the word, in
+order and held until taken. The source offers a beat whenever it has one left,
+and the output may be stalled at random.
+
+The property is the bound of the Network node section: stage B never waits
+for response bits (``waiting_o`` of the insert unit) for 16 cycles in a row.
+It is bounded at depth 32. A cover task shows a wait of 6 cycles at step 17,
+so a wait can start early enough to be checked to its limit.
+
 Not proved
 ----------
 
@@ -269,6 +575,22 @@ Not proved
 - The blocks in context. No proof covers the core slice or the stage
   boundaries around these blocks, and the tile controller is proved only with
   the sequencer.
+  or the stage boundaries around these blocks.
+- The whole node beyond the depths above, and the whole node with a layout
+  change, a refused permit, a stale packet, more than one record or a frame
+  longer than 3 words. The node's real sizes cannot be reduced, because they
+  are package constants.
+- Stage A with a second mode change offered while the first is still on its
+  way through the unit. The node's epoch unit can send two such headers close
+  together, and stage A then holds the second in step A2; the proof does not
+  offer it.
+- Stage B progress with a sequencer that is not in error. The bound there
+  holds only when the sequencer answers within 4 cycles, as the node's own
+  check ``NodeWaitBounded`` states.
+
+The times come from single runs of ``make formal``, two proofs at a time, on a
+shared machine under load. The whole run took about 2.5 minutes before the
+tile controller proofs were added, and the answer proof adds about 2 minutes.
 
 Each proof was shown to fail on a copy of its block with one planted fault:
 a read pointer that stops on a simultaneous write (FIFO), a spare word not
@@ -286,3 +608,19 @@ in the release. The tile controller proof also found that the sequencer
 raised its capture request while an abort in the last settle cycle sent it to
 its error state. The sequencer now raises it only as it enters the capture
 state.
+taken in the wrong order, a width change with a partial word held and a
+synchronized word with its halves swapped (gearbox), a 16-bit word sent high
+byte first and an 8-bit word sent in three transfers (egress), a field that
+starts one bit late in the extract barrel (stage A and node shift words), a
+compare word shifted out one bit short (stage A), response bits inserted at
+``hi`` instead of ``lo`` (stage B and node beats), a read pointer advanced by
+``hi`` (stage B), an insert mask one bit short (stage B) and a stage B that
+waits for one response bit more than it needs (progress). A mode switch that
+does not wait for the old layout's shift words (stage A) leaves the proof at
+depth 8 undecided, which fails the run, and a bounded run finds it at step 9. An assembler merge by
+exclusive or instead of or was also planted and not found, because the bits
+merged into are always zero, so the two are equivalent.
+
+The times come from single runs of ``make formal``, two proofs at a time, on a
+shared machine under load. The whole run took about 2.5 minutes before the
+tile controller proofs were added, and the answer proof adds about 2 minutes.

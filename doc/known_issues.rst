@@ -11,10 +11,43 @@ No test of the regression list fails at present.
 Features not yet complete
 -------------------------
 
-* Line and branch coverage (``make coverage``), the formal proofs
-  (``make formal``) and the protocol models (``make model``) run outside CI.
-  So do the layout flow, its equivalence check and the gate-level runs
-  (``make pnr``, ``make gls``).
+* The protocol models (``make model``) run outside CI. So do the layout flow,
+  its equivalence check and the gate-level runs (``make pnr``, ``make gls``).
+
+Cover points
+------------
+
+These cover points are not hit by any test of the coverage list, so the
+stimulus they name is not yet tested:
+
+* ``StaleActiveLength``: no test sends a DATA packet with the active epoch,
+  no layout pending and another frame length.
+* ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
+  for its drain acknowledge.
+* ``cg_reset_tile.reset_state.tile_ctl_x_drain``: no tile-control reset while
+  a tile waits for its drain acknowledge.
+* ``cg_reset_tile.cp_state.drain``: no reset of either domain while a tile
+  waits for its drain acknowledge.
+* ``cg_reset_tile.reset_state.bus_x_isolate``: no bus reset while a tile waits
+  for its isolation acknowledge.
+* ``cg_reset_tile.reset_state.tile_ctl_x_isolate``: no tile-control reset
+  while a tile waits for its isolation acknowledge.
+* ``cg_reset_tile.cp_state.isolate``: no reset of either domain while a tile
+  waits for its isolation acknowledge.
+* ``cg_reset_tile.reset_state.bus_x_tile_reset``: no bus reset during a tile
+  reset handshake.
+* ``cg_reset_tile.reset_state.tile_ctl_x_tile_reset``: no tile-control reset
+  during a tile reset handshake.
+* ``cg_reset_tile.cp_state.tile_reset``: no reset of either domain during a
+  tile reset handshake.
+* ``cg_reset_tile.reset_state.bus_x_release_isolation``: no bus reset while
+  the isolation is released (a tile-control reset there is tested).
+* ``cg_reset_tile.reset_state.bus_x_release_drain``: no bus reset while the
+  drain is released after a test.
+* ``cg_reset_tile.reset_state.tile_ctl_x_release_drain``: no tile-control
+  reset while the drain is released after a test.
+* ``cg_reset_tile.cp_state.release_drain``: no reset of either domain while
+  the drain is released after a test.
 
 Mutants
 -------
@@ -26,11 +59,15 @@ RTL. These rows are open:
   buffer holds. The node stops offering shift words while eight are
   unanswered, which equals the sequencer's own limit, so the extra credit can
   never be used with the node in front of it, and no bench drives the
-  sequencer without the node.
+  sequencer without the node. An EQY run at the sequencer alone fails at
+  ``word_ready_o``, as it must with free inputs, and no proof over the node
+  and the core slice together has been made.
 * ``M029`` (waived): the reset value of the staged append flag becomes one.
   The flag is loaded by every LAUNCH write in the same edge that starts the
   launch, and the launch unit reads it only during a launch, so its reset
-  value is never seen.
+  value is never seen. An EQY run at the staging registers alone fails at
+  ``append_o``, where the reset value is visible, and no proof over the
+  registers and the launch unit together has been made.
 * ``M019`` (equivalent): the arbiter's flag of a TAP request that waited
   behind an APB one is set only in the cycle after an APB access was taken,
   when that port's busy flag already keeps it out of the choice, and the
@@ -98,3 +135,13 @@ Other weaknesses
   the TAP flops behind it keep their drawn values until the first TCK edge,
   while silicon holds them in reset by the level. The TAP testbench therefore
   runs that power-up from X (``tap_fsm_tck_stopped``).
+* The whole-node formal checks are bounded: the shift words to depth 15 and
+  the frame beats to depth 17, which reach only the first shift words and
+  field beats of a frame, and stage B's wait with a core in error to depth 32.
+  The induction proofs of stage A and stage B hold beyond these depths, but
+  they do not cover the wiring between the stages or the wait bound.
+* Stage A is proved only with a mode change offered when no earlier change
+  is still on its way through the unit, so two mode changes close together
+  are covered by simulation alone.
+* The lane proof of the ingress covers the gearbox alone, not the port
+  register, the framer or the CRC check.
