@@ -26,12 +26,7 @@ module tb_cover
   input logic [31:0]         pwdata_i,
   input logic [31:0]         prdata_i,
   input logic                pready_i,
-  input logic                pslverr_i,
-  // Loss events have no register or port in the specification yet. Each of
-  // these inputs is tied low by the bind below and must be connected to the
-  // flag that will show a set retired by that loss.
-  input logic                loss_reject_retired_i,
-  input logic                loss_resync_retired_i
+  input logic                pslverr_i
 );
 
   timeunit 1ns;
@@ -154,6 +149,8 @@ module tb_cover
   logic             config_rejected;
   logic             config_rejected_with_set;
   logic             sync_after_header_error;
+  logic             loss_reject_retired;
+  logic             loss_resync_retired;
   logic             xheavy_capture;
   logic             capture_stall;
 
@@ -171,6 +168,8 @@ module tb_cover
     config_rejected <= 1'b0;
     config_rejected_with_set <= 1'b0;
     sync_after_header_error <= 1'b0;
+    loss_reject_retired <= 1'b0;
+    loss_resync_retired <= 1'b0;
     model_ready <= model != null;
     if (model != null && model_ready) begin
       // payload bits taken by a core since the last edge
@@ -208,6 +207,10 @@ module tb_cover
         config_rejected <= 1'b1;
         config_rejected_with_set <= active_q.valid || pending_q.valid;
       end
+      // a CONFIG that is not committed retires the active set of its source
+      if (crc_word_taken && model.active.retired && !active_q.retired) begin
+        loss_reject_retired <= 1'b1;
+      end
       if (crc_word_taken) config_last_q <= 1'b1;
       else if (model.packet_count != packets_q) config_last_q <= 1'b0;
 
@@ -216,6 +219,7 @@ module tb_cover
       if (!rst_ni) header_lost_q <= 1'b0;
       if (!synced_q && model.synced && header_lost_q) begin
         sync_after_header_error <= 1'b1;
+        loss_resync_retired <= model.active.retired && !active_q.retired;
         header_lost_q <= 1'b0;
       end
 
@@ -292,8 +296,8 @@ module tb_cover
   StaleBehindConfig: cover property (@(posedge clk_i) stale_behind_config);
   LossConfigRejected: cover property (@(posedge clk_i) config_rejected_with_set);
   LossSyncAfterHeaderError: cover property (@(posedge clk_i) sync_after_header_error);
-  LossRejectRetiresSets: cover property (@(posedge clk_i) loss_reject_retired_i);
-  LossResyncRetiresSets: cover property (@(posedge clk_i) loss_resync_retired_i);
+  LossRejectRetiresSets: cover property (@(posedge clk_i) loss_reject_retired);
+  LossResyncRetiresSets: cover property (@(posedge clk_i) loss_resync_retired);
   LaunchRefusedPending: cover property (@(posedge pclk_i) launch_refused_pending);
   LaunchRefusedActiveEpoch: cover property (@(posedge pclk_i) launch_refused_active_epoch);
   LaunchWriteRefused: cover property (@(posedge pclk_i) launch_write_refused);
@@ -328,7 +332,5 @@ bind tb_top tb_cover #(
   .pwdata_i             (bus.pwdata),
   .prdata_i             (bus.prdata),
   .pready_i             (bus.pready),
-  .pslverr_i            (bus.pslverr),
-  .loss_reject_retired_i(1'b0),
-  .loss_resync_retired_i(1'b0)
+  .pslverr_i            (bus.pslverr)
 );
