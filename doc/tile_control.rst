@@ -233,6 +233,9 @@ Timeouts and errors
      - that handshake's timeout
      - restore timeout event (OCC timeout event for the OCC acknowledge).
        While the acknowledge stays high, a test request in Idle is refused.
+   * - test request before Drain
+     - the request's own limit ``L``, given below
+     - refused, as above
 
 A restore that has timed out keeps waiting, so the tile stays isolated until
 the missing acknowledge arrives. While it waits, or while any handshake wait
@@ -256,6 +259,25 @@ cycle later. A request made before the timeout waits for it, so with an
 acknowledge stuck high the request is refused no later than ``T + 4`` cycles
 after its wait began, where ``T`` is that handshake's timeout. An
 acknowledge that falls before its timeout lets the request go on to Drain.
+
+A far side that toggles an acknowledge on its own restarts that handshake's
+wait each time, so no handshake wait need ever time out. A test request
+therefore has a wait of its own, which runs while the request is high and not
+refused and the controller is in the start-up check, Idle, Quiesce, Tile reset
+or Release. It is cleared when the request falls, when it is refused and when
+the controller goes on to Drain. Its limit in cycles is
+
+``L = S + 3R + I + D + 20``
+
+where ``S`` is ``settle_i``, ``R``, ``I`` and ``D`` are ``reset_timeout_i``,
+``iso_timeout_i`` and ``drain_timeout_i``, and 20 allows each of the five
+restore steps two cycles above the acknowledge synchronizer depth. A request
+still waiting ``L`` cycles after its wait began is refused in that cycle, as
+for a timed-out acknowledge, unless the controller goes on to Drain in the
+same cycle. The refused event follows a cycle later and ``refuse_o`` two
+cycles later. A restore in which every step meets its own timeout ends well
+within ``L``, so the limit never cuts a legal restore short. Once in Drain the
+request is answered within the drain and isolation timeouts.
 
 The error events set the ``REFUSED``, ``OCC_TIMEOUT`` and ``RESTORE_TIMEOUT``
 bits of the core's ``CORE_STATUS`` register. No bit of its own reports a lost

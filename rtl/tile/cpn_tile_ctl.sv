@@ -40,6 +40,9 @@ module cpn_tile_ctl
   localparam int unsigned SyncStages = 2;
   localparam int unsigned StartW = $clog2(SyncStages + 1);
   localparam int unsigned MinTimeout = SyncStages;
+  localparam int unsigned RestoreSteps = 5;
+  localparam int unsigned StepSlack = SyncStages + 2;
+  localparam int unsigned RequestW = TimeoutW + 3;
 
   typedef enum logic [3:0] {
     StStart     = 4'd0,
@@ -108,6 +111,11 @@ module cpn_tile_ctl
   logic                     any_overdue;
   logic                     step_timeout;
   logic                     fault_event;
+
+  logic                     request_waiting;
+  logic      [RequestW-1:0] request_limit;
+  logic      [RequestW-1:0] request_wait_q;
+  logic                     request_expired;
 
   logic      [ SettleW-1:0] settle_count_q;
   logic                     settled;
@@ -285,6 +293,28 @@ module cpn_tile_ctl
   assign quiesce_timeout = (state_q == StQuiesce) & ~quiesce_expired_q &
                            (quiesce_count_q >= reset_timeout_i);
 
+  // test request wait before Drain
+  // An acknowledge that toggles on its own restarts its handshake's wait, so
+  // no handshake times out. The request gets a wait of its own, long enough
+  // for a full restore that meets every step's timeout.
+  assign request_waiting = test_req_i & ~refused_q & (restoring | (state_q == StIdle));
+  assign request_limit = RequestW'(settle_i) + RequestW'(reset_timeout_i) +
+                         RequestW'(reset_timeout_i) + RequestW'(reset_timeout_i) +
+                         RequestW'(iso_timeout_i) + RequestW'(drain_timeout_i) +
+                         RequestW'(RestoreSteps * StepSlack);
+
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      request_wait_q <= '0;
+    end else if (!request_waiting) begin
+      request_wait_q <= '0;
+    end else if (!request_expired) begin
+      request_wait_q <= request_wait_q + 1'b1;
+    end
+  end
+
+  assign request_expired = request_waiting & (request_wait_q >= request_limit);
+
   // sequence
   always_comb begin
     state_d = state_q;
@@ -302,13 +332,14 @@ module cpn_tile_ctl
         end
       end
 
-      // An ack that stays high in Idle would hold a request off for ever, so
-      // once its wait has timed out the request is refused instead.
+      // An ack that stays high or toggles in Idle would hold a request off for
+      // ever, so once its wait or the request's own wait has run out the
+      // request is refused instead.
       StIdle: begin
         if (test_req_i && !refused_q) begin
           if (all_down) begin
             state_d = StDrain;
-          end else if (any_overdue) begin
+          end else if (any_overdue || request_expired) begin
             refused_d = 1'b1;
             refuse_event = 1'b1;
           end
@@ -383,7 +414,8 @@ module cpn_tile_ctl
     // A test asked for while a restore is stuck is refused at once, so the
     // node holding its header does not wait on a tile that may never return.
     // A wait that timed out just before the restore began counts as well.
-    if (restoring && (restore_failed_q || any_overdue) && test_req_i && !refused_q) begin
+    if (restoring && (restore_failed_q || any_overdue || request_expired) && test_req_i &&
+        !refused_q) begin
       refused_d = 1'b1;
       refuse_event = 1'b1;
     end
@@ -506,6 +538,8 @@ module cpn_tile_ctl
               clk_i, rst_sync_ni)
   `CPN_ASSERT(TcIdleAnswered, state_q == StIdle && test_req_i && !refused_q && !all_down &&
               any_overdue |=> refused_q, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcRequestBounded, request_waiting && request_wait_q >= request_limit |=>
+              refused_q || state_q == StDrain, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcTimeoutReported, drain_timeout || iso_timeout || reset_timeout |=>
               err_o.refused || err_o.restore_timeout, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcQuiesceTimerBound, quiesce_count_q <= reset_timeout_i, clk_i, rst_sync_ni)
