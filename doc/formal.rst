@@ -82,11 +82,17 @@ Proofs
      - one controller and sequencer, timeouts 2 to 3, acknowledges that
        move only toward their request or stay
      - abc pdr
-     - full
-     - 122.2 s
+     - undecided, stopped at the script's limit
+     - 600 s
+   * - ``cpn_tile_ctl_answer_toggle``
+     - one controller and sequencer, timeouts 2, every acknowledge free
+     - abc bmc3
+     - bounded, 72 cycles, no failure
+     - 98 s
 
 The times come from one run of the proof script that ``make formal`` calls,
-on a shared machine under load.
+on a shared machine under load. The two tile controller answer tasks were
+timed in a later run of their own, side by side.
 
 FIFO and skid buffer
 --------------------
@@ -241,27 +247,36 @@ reset.
      - outside a reset of the controller, a capture request stays high for at
        most ``2T + 3`` cycles, where ``T`` is the OCC timeout
    * - test request answered
-     - outside a reset of the controller, a test request waits at most 56
-       cycles for ``grant_o`` or ``refuse_o``, with timeouts up to 3 cycles
+     - outside a reset of the controller, a test request waits at most
+       ``S + 3R + 2I + 2D + 32`` cycles for ``grant_o`` or ``refuse_o``, where
+       ``S`` is the settle time and ``R``, ``I`` and ``D`` are the tile reset,
+       isolation and drain timeouts
 
 The first four properties form the ``rules`` task and the next two the
-``progress`` task. The last forms the ``answer`` task, in which each
-acknowledge may change only toward the request the far side saw in the cycle
-before, or never again. An acknowledge may thus stay high from before a reset
-for ever, or never answer, but it cannot toggle on its own, because a far side
-that toggles its acknowledge can keep a wait from ever timing out.
+``progress`` task. The last is checked in two environments. In the
+``answer`` task each acknowledge may change only toward the request the far
+side saw in the cycle before, or never again, so it may stay high from before
+a reset for ever or never answer. In the ``answer_toggle`` task every
+acknowledge is free and may toggle on its own, so that no handshake wait ever
+times out and the request must be refused by its own wait. That task is
+bounded at 72 cycles from reset with every timeout at 2 cycles, which covers
+the largest bound (61 cycles, with a settle time of 15) and the reset.
 
 Not proved
 ----------
 
 - Tile controller timeouts above 5 cycles and a settle time that changes
   during a test.
+- That a test request is answered, in any environment. Since the test request
+  has a wait of its own in the tile controller, the ``answer`` task no longer
+  finishes within the script's limit of 600 s, and the same property with
+  every acknowledge free and timeouts up to 3 cycles was left undecided after
+  about nine minutes. Only the bounded ``answer_toggle`` task holds, so a
+  request is known to be answered only within 72 cycles of reset and with
+  timeouts of 2 cycles.
 - That every timeout raises an error event. The simulation assertion
   ``TcTimeoutReported`` checks it for drain, isolation and tile reset
   timeouts.
-- That a test request is answered when an acknowledge toggles on its own
-  without ever staying high or low for longer than its timeout. The
-  controller can then wait in Idle or in the release without bound.
 - Larger sizes, other word types and other ``SyncStages`` values.
 - Progress of the FIFO and skid buffer beyond the flags: that a stored word
   leaves once the sink is ready follows from the valid flag but is not stated
@@ -282,7 +297,9 @@ ack is low or while a timed-out OCC handshake has not returned (tile
 controller progress). The answer task fails on the tile controller as it was
 before a request in Idle or in the release could be refused for a timed-out
 acknowledge, with a request left waiting behind a drain acknowledge held high
-in the release. The tile controller proof also found that the sequencer
-raised its capture request while an abort in the last settle cycle sent it to
+in the release. The ``answer_toggle`` task fails on the controller as it was
+before a test request had a wait of its own, with a request left in Idle
+while the acknowledges toggle in turn. The tile controller proof also found
+that the sequencer raised its capture request while an abort in the last settle cycle sent it to
 its error state. The sequencer now raises it only as it enters the capture
 state.

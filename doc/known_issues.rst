@@ -81,9 +81,12 @@ Other weaknesses
 * A capture refused because the isolation acknowledge is low when it is
   asked for sets the core's fail flag but no status bit of its own, so
   software sees only that the test failed.
-* A far side that toggles an acknowledge on its own, without ever holding it
-  past its timeout, can keep a test request waiting without bound in Idle or
-  in the release, because no single wait then times out.
+* A test request that waits in Idle or in the release is refused by its own
+  wait even when an acknowledge toggles on its own, but that is proved only to
+  a bounded depth with 2-cycle timeouts. With that wait in place the unbounded
+  answer proof, with steady or with toggling acknowledges, is left undecided
+  at the proof script's limit, so ``make formal`` reports the tile
+  controller's ``answer`` task as failed (Formal proofs, Not proved).
 * The APB and TAP error windows hold only with ``pclk_i`` no faster than
   ``clk_i`` and TCK at most a quarter of ``clk_i``. With a faster clock a
   request raised just after the window can reach the bus side before it has

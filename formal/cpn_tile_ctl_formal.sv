@@ -1,13 +1,14 @@
 // The tile controller and the sequencer, wired and reset as at the top level.
-// Every acknowledge, the test request and the sequencer's words are free, so
-// the isolation acknowledge that gates the OCC request is unconstrained. The
-// timeouts and the settle time are held constant, as the top level ties them.
+// The test request and the sequencer's words are free, and so is every
+// acknowledge except in the steady answer task, so the isolation acknowledge
+// that gates the OCC request is unconstrained. The timeouts and the settle
+// time are held constant, as the top level ties them.
 module cpn_tile_ctl_formal
   import cpn_pkg::*;
 #(
     parameter int unsigned MaxTimeout = 5,
     parameter int unsigned CaptureSlack = 3,
-    parameter int unsigned AnswerBound = 8 * (MaxTimeout + 4)
+    parameter int unsigned AnswerSlack = 32
 ) (
     input logic clk_i,
     input logic bus_rst_ni,
@@ -236,6 +237,11 @@ module cpn_tile_ctl_formal
 
   // cycles that the current test request has waited for a grant or refusal
   logic [CountW-1:0] answer_wait_q;
+  logic [CountW-1:0] answer_bound;
+
+  assign answer_bound = CountW'(settle_i) + CountW'(3) * CountW'(reset_timeout_i) +
+                        CountW'(2) * CountW'(iso_timeout_i) +
+                        CountW'(2) * CountW'(drain_timeout_i) + CountW'(AnswerSlack);
 
   always_ff @(posedge clk_i or negedge rst_tile_n) begin
     if (!rst_tile_n) begin
@@ -298,6 +304,7 @@ module cpn_tile_ctl_formal
       assume (timeout_setting[h] <= TimeoutW'(MaxTimeout));
     end
 `ifdef ANSWER
+`ifndef TOGGLE
     // Each far side moves its ack only toward the request it saw, or never
     // again, so an ack left high from before the reset may stay high for ever.
     if (started_q) begin
@@ -306,13 +313,14 @@ module cpn_tile_ctl_formal
       end
     end
 `endif
+`endif
   end
 
   // checks for the proof
   always_comb begin
     if (checked) begin
 `ifdef ANSWER
-      assert (answer_wait_q <= CountW'(AnswerBound));
+      assert (answer_wait_q <= answer_bound);
 `elsif RULES
       assert (!scan_en || iso_req);
       assert (!shift || iso_req);
