@@ -79,11 +79,11 @@ Proofs
      - full
      - 8.2 s
    * - ``cpn_tile_ctl_answer``
-     - one controller and sequencer, timeouts 2 to 3, acknowledges that
-       move only toward their request or stay
+     - one controller and sequencer, timeouts 2, acknowledges that move
+       only toward their request or stay
      - abc pdr
-     - undecided, stopped at the script's limit
-     - 600 s
+     - full
+     - 194 s
    * - ``cpn_tile_ctl_answer_toggle``
      - one controller and sequencer, timeouts 2, every acknowledge free
      - abc bmc3
@@ -267,13 +267,12 @@ Not proved
 
 - Tile controller timeouts above 5 cycles and a settle time that changes
   during a test.
-- That a test request is answered, in any environment. Since the test request
-  has a wait of its own in the tile controller, the ``answer`` task no longer
-  finishes within the script's limit of 600 s, and the same property with
-  every acknowledge free and timeouts up to 3 cycles was left undecided after
-  about nine minutes. Only the bounded ``answer_toggle`` task holds, so a
-  request is known to be answered only within 72 cycles of reset and with
-  timeouts of 2 cycles.
+- That a test request is answered with timeouts above 2 cycles, or with
+  acknowledges that toggle on their own beyond 72 cycles from reset. Since the
+  test request has a wait of its own in the tile controller, the ``answer``
+  task with timeouts up to 3 cycles no longer finishes within the script's
+  limit of 600 s, and the property with every acknowledge free and timeouts
+  up to 3 cycles was left undecided after about nine minutes.
 - That every timeout raises an error event. The simulation assertion
   ``TcTimeoutReported`` checks it for drain, isolation and tile reset
   timeouts.

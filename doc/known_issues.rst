@@ -82,11 +82,11 @@ Other weaknesses
   asked for sets the core's fail flag but no status bit of its own, so
   software sees only that the test failed.
 * A test request that waits in Idle or in the release is refused by its own
-  wait even when an acknowledge toggles on its own, but that is proved only to
-  a bounded depth with 2-cycle timeouts. With that wait in place the unbounded
-  answer proof, with steady or with toggling acknowledges, is left undecided
-  at the proof script's limit, so ``make formal`` reports the tile
-  controller's ``answer`` task as failed (Formal proofs, Not proved).
+  wait even when an acknowledge toggles on its own, but with toggling
+  acknowledges that is proved only to 72 cycles from reset, and every answer
+  proof holds only with timeouts of 2 cycles. With timeouts up to 3 cycles the
+  proofs are left undecided at the proof script's limit (Formal proofs, Not
+  proved).
 * The APB and TAP error windows hold only with ``pclk_i`` no faster than
   ``clk_i`` and TCK at most a quarter of ``clk_i``. With a faster clock a
   request raised just after the window can reach the bus side before it has

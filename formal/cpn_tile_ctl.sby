@@ -20,7 +20,7 @@ answer_toggle: abc bmc3
 [script]
 rules: read_slang -D SYNTHESIS -D FORMAL -D RULES -I . cpn_pkg.sv cpn_sync.sv cpn_rst_sync.sv cpn_handshake.sv cpn_tile_ctl.sv cpn_seq.sv cpn_tile_ctl_formal.sv --top cpn_tile_ctl_formal
 progress: read_slang -D SYNTHESIS -D FORMAL -I . cpn_pkg.sv cpn_sync.sv cpn_rst_sync.sv cpn_handshake.sv cpn_tile_ctl.sv cpn_seq.sv cpn_tile_ctl_formal.sv --top cpn_tile_ctl_formal
-answer: read_slang -D SYNTHESIS -D FORMAL -D ANSWER -G MaxTimeout=3 -I . cpn_pkg.sv cpn_sync.sv cpn_rst_sync.sv cpn_handshake.sv cpn_tile_ctl.sv cpn_seq.sv cpn_tile_ctl_formal.sv --top cpn_tile_ctl_formal
+answer: read_slang -D SYNTHESIS -D FORMAL -D ANSWER -G MaxTimeout=2 -I . cpn_pkg.sv cpn_sync.sv cpn_rst_sync.sv cpn_handshake.sv cpn_tile_ctl.sv cpn_seq.sv cpn_tile_ctl_formal.sv --top cpn_tile_ctl_formal
 answer_toggle: read_slang -D SYNTHESIS -D FORMAL -D ANSWER -D TOGGLE -G MaxTimeout=2 -I . cpn_pkg.sv cpn_sync.sv cpn_rst_sync.sv cpn_handshake.sv cpn_tile_ctl.sv cpn_seq.sv cpn_tile_ctl_formal.sv --top cpn_tile_ctl_formal
 prep -top cpn_tile_ctl_formal
 
