@@ -92,7 +92,7 @@ Proofs
 
 The times come from one run of the proof script that ``make formal`` calls,
 on a shared machine under load. The two tile controller answer tasks were
-timed in a later run of their own, side by side.
+timed in later runs of their own.
 
 FIFO and skid buffer
 --------------------
