@@ -89,11 +89,16 @@ Proofs
      - full
      - 8.2 s
    * - ``cpn_tile_ctl_answer``
-     - one controller and sequencer, timeouts 2 to 3, acknowledges that
-       move only toward their request or stay
+     - one controller and sequencer, timeouts 2, acknowledges that move
+       only toward their request or stay
      - abc pdr
      - full
-     - 122.2 s
+     - 194 s
+   * - ``cpn_tile_ctl_answer_toggle``
+     - one controller and sequencer, timeouts 2, every acknowledge free
+     - abc bmc3
+     - bounded, 72 cycles, no failure
+     - 98 s
    * - ``cpn_gearbox_prove``
      - 8, 16 and 32 lanes, 16 bytes numbered
      - abc pdr
@@ -161,8 +166,8 @@ Proofs
      - 7.5 s
 
 The times come from single runs of ``make formal``, two proofs at a time, on a
-shared machine under load. The whole run took about 2.5 minutes before the
-tile controller proofs were added, and the answer proof adds about 2 minutes.
+shared machine under load. The two tile controller answer tasks were timed in
+later runs of their own.
 
 FIFO and skid buffer
 --------------------
@@ -317,15 +322,20 @@ reset.
      - outside a reset of the controller, a capture request stays high for at
        most ``2T + 3`` cycles, where ``T`` is the OCC timeout
    * - test request answered
-     - outside a reset of the controller, a test request waits at most 56
-       cycles for ``grant_o`` or ``refuse_o``, with timeouts up to 3 cycles
+     - outside a reset of the controller, a test request waits at most
+       ``S + 3R + 2I + 2D + 32`` cycles for ``grant_o`` or ``refuse_o``, where
+       ``S`` is the settle time and ``R``, ``I`` and ``D`` are the tile reset,
+       isolation and drain timeouts
 
 The first four properties form the ``rules`` task and the next two the
-``progress`` task. The last forms the ``answer`` task, in which each
-acknowledge may change only toward the request the far side saw in the cycle
-before, or never again. An acknowledge may thus stay high from before a reset
-for ever, or never answer, but it cannot toggle on its own, because a far side
-that toggles its acknowledge can keep a wait from ever timing out.
+``progress`` task. The last is checked in two environments. In the
+``answer`` task each acknowledge may change only toward the request the far
+side saw in the cycle before, or never again, so it may stay high from before
+a reset for ever or never answer. In the ``answer_toggle`` task every
+acknowledge is free and may toggle on its own, so that no handshake wait ever
+times out and the request must be refused by its own wait. That task is
+bounded at 72 cycles from reset with every timeout at 2 cycles, which covers
+the largest bound (61 cycles, with a settle time of 15) and the reset.
 
 Ingress gearbox
 ---------------
@@ -562,12 +572,15 @@ Not proved
 
 - Tile controller timeouts above 5 cycles and a settle time that changes
   during a test.
+- That a test request is answered with timeouts above 2 cycles, or with
+  acknowledges that toggle on their own beyond 72 cycles from reset. Since the
+  test request has a wait of its own in the tile controller, the ``answer``
+  task with timeouts up to 3 cycles no longer finishes within the script's
+  limit of 600 s, and the property with every acknowledge free and timeouts
+  up to 3 cycles was left undecided after about nine minutes.
 - That every timeout raises an error event. The simulation assertion
   ``TcTimeoutReported`` checks it for drain, isolation and tile reset
   timeouts.
-- That a test request is answered when an acknowledge toggles on its own
-  without ever staying high or low for longer than its timeout. The
-  controller can then wait in Idle or in the release without bound.
 - Larger sizes, other word types and other ``SyncStages`` values.
 - Progress of the FIFO and skid buffer beyond the flags: that a stored word
   leaves once the sink is ready follows from the valid flag but is not stated
@@ -575,7 +588,6 @@ Not proved
 - The blocks in context. No proof covers the core slice or the stage
   boundaries around these blocks, and the tile controller is proved only with
   the sequencer.
-  or the stage boundaries around these blocks.
 - The whole node beyond the depths above, and the whole node with a layout
   change, a refused permit, a stale packet, more than one record or a frame
   longer than 3 words. The node's real sizes cannot be reduced, because they
@@ -588,39 +600,34 @@ Not proved
   holds only when the sequencer answers within 4 cycles, as the node's own
   check ``NodeWaitBounded`` states.
 
-The times come from single runs of ``make formal``, two proofs at a time, on a
-shared machine under load. The whole run took about 2.5 minutes before the
-tile controller proofs were added, and the answer proof adds about 2 minutes.
-
 Each proof was shown to fail on a copy of its block with one planted fault:
 a read pointer that stops on a simultaneous write (FIFO), a spare word not
 moved to the output (skid buffer), a ready that follows the sink (skid buffer),
 LBIST first on a tie (owner arbiter), a request that falls before the ack
 (handshake rules), a timeout one cycle late (handshake timer), a request port
 gated by ``allow_i`` (handshake rules), a timeout that may fire while the
-synchronizer refills (handshake timer), an isolation request dropped at the start of
-Quiesce (tile controller rules), and a capture that waits while the isolation
-ack is low or while a timed-out OCC handshake has not returned (tile
-controller progress). The answer task fails on the tile controller as it was
-before a request in Idle or in the release could be refused for a timed-out
-acknowledge, with a request left waiting behind a drain acknowledge held high
-in the release. The tile controller proof also found that the sequencer
-raised its capture request while an abort in the last settle cycle sent it to
-its error state. The sequencer now raises it only as it enters the capture
-state.
-taken in the wrong order, a width change with a partial word held and a
-synchronized word with its halves swapped (gearbox), a 16-bit word sent high
-byte first and an 8-bit word sent in three transfers (egress), a field that
-starts one bit late in the extract barrel (stage A and node shift words), a
-compare word shifted out one bit short (stage A), response bits inserted at
-``hi`` instead of ``lo`` (stage B and node beats), a read pointer advanced by
-``hi`` (stage B), an insert mask one bit short (stage B) and a stage B that
-waits for one response bit more than it needs (progress). A mode switch that
-does not wait for the old layout's shift words (stage A) leaves the proof at
-depth 8 undecided, which fails the run, and a bounded run finds it at step 9. An assembler merge by
-exclusive or instead of or was also planted and not found, because the bits
-merged into are always zero, so the two are equivalent.
+synchronizer refills (handshake timer), an isolation request dropped at the
+start of Quiesce (tile controller rules), a capture that waits while the
+isolation ack is low or while a timed-out OCC handshake has not returned (tile
+controller progress), 16-bit lanes taken in the wrong order, a width change
+with a partial word held and a synchronized word with its halves swapped
+(gearbox), a 16-bit word sent high byte first and an 8-bit word sent in three
+transfers (egress), a field that starts one bit late in the extract barrel
+(stage A and node shift words), a compare word shifted out one bit short
+(stage A), response bits inserted at ``hi`` instead of ``lo`` (stage B and
+node beats), a read pointer advanced by ``hi`` (stage B), an insert mask one
+bit short (stage B) and a stage B that waits for one response bit more than it
+needs (progress). A mode switch that does not wait for the old layout's shift
+words (stage A) leaves the proof at depth 8 undecided, which fails the run,
+and a bounded run finds it at step 9. An assembler merge by exclusive or
+instead of or was also planted and not found, because the bits merged into are
+always zero, so the two are equivalent.
 
-The times come from single runs of ``make formal``, two proofs at a time, on a
-shared machine under load. The whole run took about 2.5 minutes before the
-tile controller proofs were added, and the answer proof adds about 2 minutes.
+The answer task fails on the tile controller as it was before a request in
+Idle or in the release could be refused for a timed-out acknowledge, with a
+request left waiting behind a drain acknowledge held high in the release. The
+``answer_toggle`` task fails on the controller as it was before a test request
+had a wait of its own, with a request left in Idle while the acknowledges
+toggle in turn. The tile controller proof also found that the sequencer raised
+its capture request while an abort in the last settle cycle sent it to its
+error state. The sequencer now raises it only as it enters the capture state.
