@@ -978,15 +978,16 @@ was seen to kill it, a node or APB bench test where one does, otherwise a
    * - ``M017``
      - tile
      - ``top_tile_ctl_reset_lbist_capture_c2``
-     - killed, LBIST done too late after the tile-control reset
+     - killed, the tile controller's check ``TcCaptureAnswerAsked`` (a
+       capture answer with no capture request) after the tile-control reset
    * - ``M018``
      - tile
      - ``top_tile_ctl_reset_ack_timeout_c2``
      - killed, no restore timeout
    * - ``M019``
      - regs
-     - ``apb_registers_p20000``
-     - survived, listed (see Known issues)
+     - ``tap_tie_order``
+     - survived, proved equivalent by EQY (see Known issues)
    * - ``M020``
      - regs
      - ``apb_registers_p20000``
@@ -1032,7 +1033,8 @@ was seen to kill it, a node or APB bench test where one does, otherwise a
      - ``tap_registers``
      - killed, register access through the TAP not done
 
-Every kill above is a FAIL line of the test or of the bench's own checks. Five
+Every kill above is a FAIL line of the test, of the bench's own checks or of
+an assertion of the RTL. Five
 rows name a shorter test than the one first chosen: ``M006`` and ``M009``
 (``top_smoke_c2``), ``M023`` (``top_tile_ctl_reset_lbist_capture_c2``, which
 kills it where ``top_lbist_signature_c2`` did not), ``M024``

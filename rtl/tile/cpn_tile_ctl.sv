@@ -525,6 +525,8 @@ module cpn_tile_ctl
   `CPN_ASSERT(TcAllowNeedsGrant, scan_allow_o |-> grant_o, clk_i, rst_sync_ni)
   `CPN_ASSERT(TcAllowNeedsIsoAck, scan_allow_o |-> $past(iso_ack), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcGrantOrRefuse, !(grant_o && refuse_o), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcCaptureAnswerAsked, capture_done_o || capture_err_o |-> $past(capture_req_i), clk_i,
+              rst_sync_ni)
   `CPN_ASSERT(TcOccRiseNeedsPermit, $rose(occ_req) |-> $past(permit), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcOccPortNeedsIsolation, occ_req_o |-> iso_req_o, clk_i, rst_sync_ni && rst_ni)
   `CPN_ASSERT(TcOccDropsAtAck, occ_up |=> !occ_req, clk_i, rst_sync_ni)
