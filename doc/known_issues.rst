@@ -110,7 +110,7 @@ Other weaknesses
   top-level test, because the testbench's tile model cannot hold those
   acknowledges. The isolation acknowledge cases are tested
   (``iso_ack_stuck_join``, ``iso_ack_drop_shift``), and the refusal bound is
-  proved for every acknowledge with timeouts up to 3 cycles
+  proved for every acknowledge with timeouts of 2 cycles
   (``cpn_tile_ctl_answer``).
 * Lost and stray acknowledges outside the restore set ``RESTORE_TIMEOUT``,
   because the status register has no bit of its own for them, so software

@@ -19,11 +19,12 @@ Coreopsis-PSN is a packetized scan network for a chip of up to 24 cores. One 32-
 
 - Run-time bus width of 8, 16 or 32 bits, with a CRC over every frame, a check code on every header, SYNC search after every lane transfer, and error flags and counters.
 - Per-core field offset and width within the payload frame, applied by epoch at a frame boundary on every node at once, with stale-epoch packets dropped and flagged.
+- A configuration packet that is lost or rejected, and the SYNC that ends a search after a header error, retire the layout of that source at the same beat on every node, so no DATA packet runs under a layout its source meant to replace. Software sees the loss in `ERR` and `EPOCH`.
 - An 8-channel continuous-flow decompressor per core, with a 48-bit ring generator and a phase shifter driving 256 chains of 32 flops.
 - An X-masking compactor to 8 outputs, with on-chip compare, a sticky per-core fail and a first-fail log of four entries with a fail count.
 - A shift and capture sequencer with scan-enable settle cycles and a synchronized launch-on-capture handshake to the core's clock controller.
 - Logic BIST per core, with the ring generator as a seeded PRPG, a 64-bit MISR and a signature compare, under an owner register that keeps stream tests and LBIST apart.
-- In-system test of idle tiles through drain, isolation and restore handshakes, so tiles that keep running never see scan enable or a shift pulse.
+- In-system test of idle tiles through drain, isolation and restore handshakes, so tiles that keep running never see scan enable or a shift pulse. Every test request is granted or refused within a bound, and a test that loses its isolation, permit or capture ends with an error and the fail flag.
 - Register access through an APB port and an IEEE 1149.1 TAP, with a C register header in `sw/`.
 - Configuration staged in registers and launched by software, inserted into the stream at a packet boundary and refused while a layout from the stream is pending.
 - Between 1 and 24 cores (`NumCores`), 16 by default.
@@ -33,6 +34,8 @@ Open items and known weaknesses are listed in [doc/known_issues.rst](doc/known_i
 ## How to run
 
 `make test` is the test command. It runs the regression list `dv/tests/regress.tsv` and ends with a line of the form `N passed, N failed`. Tests that fail for a reason written in the known-issues list are reported apart and not counted as failed.
+
+CI runs `.ci/run`, which installs what it uses and runs `make lint`, `make elab`, `make test`, `make payload-share`, `make coverage`, `make formal` and `make mutants`, and ends with the combined `N passed, N failed`. `make pnr`, `make gls`, `make synth` and `make model` run outside CI.
 
 | Command | What it does |
 | --- | --- |
@@ -45,10 +48,10 @@ Open items and known weaknesses are listed in [doc/known_issues.rst](doc/known_i
 | `make synth` | Synthesis at 16 and 24 cores against the constraints in `syn/` |
 | `make pnr` | Synthesis and layout of the top at 2 cores on ASAP7 with the OpenROAD flow and `pnr/config.mk`, the sign-off check of the routed layout at the slow and fast corners, equivalence of the routed netlist with the RTL, and `make gls` (not run in CI, see [doc/layout.rst](doc/layout.rst)) |
 | `make gls` | The gate-level runs on the synthesized 2-core netlist: one top-level test and the reset check from an unknown state (not run in CI) |
-| `make payload-share` | The 200-pattern payload-share runs at 16 tiles |
+| `make payload-share` | The 200-pattern payload-share runs at 16 tiles, in Verilator, with the measured shares printed |
 | `make pattern-coverage` | Stuck-at coverage of a compare pattern set |
-| `make coverage` | Verilator line and branch coverage of the RTL (not run in CI) |
-| `make formal` | The SymbiYosys proofs in `formal/` (not run in CI) |
+| `make coverage` | Verilator line and branch coverage of the RTL and the test plan's cover points, over the top level at 2 and 16 cores and the node, APB and TAP benches; fails below 90 % or on a cover point that is neither hit nor listed |
+| `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth; fails on a proof that fails, times out or ends undecided |
 | `make model` | The Murphi protocol models (needs the Debian package rumur, not run in CI) |
 
 The Python pattern tool needs the packages of `dv/pattern/requirements.txt`. The file list of the design is `rtl/cpn.f`.
