@@ -80,7 +80,7 @@ pnr-equivalence:
 	  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
 	  echo "report_json: report.json"; \
 	} > $(PNR_EQ)/job.yaml
-	cd $(realpath $(PNR_EQ)) && eqcheck --config job.yaml > eqcheck.log 2>&1; \
+	cd "$$(realpath $(PNR_EQ))" && eqcheck --config job.yaml > eqcheck.log 2>&1; \
 	status=$$?; tail -5 eqcheck.log; \
 	[ $$status -eq 0 ] || echo "equivalence: eqcheck exit $$status, only 0 passes" >&2; \
 	exit $$status
