@@ -15,7 +15,9 @@ One layout is limited to 40,000 cells. The top at 16 cores synthesizes to
 about 261,000 cells, so the top is laid out whole at the largest
 ``NumCores`` that stays under the limit. The synthesized cell count grows by
 about 16,000 cells a core. Each count below is from the synthesis target at
-that size (``make synth SYNTH_SIZES=N``).
+that size (``make synth SYNTH_SIZES=N``). The counts at 1 and 3 cores were
+taken before the last changes to the tile controller and the epoch unit, which
+added about 700 cells at 2 cores.
 
 .. list-table:: Synthesized cells by size, ASAP7 slow corner
    :header-rows: 1
@@ -25,7 +27,7 @@ that size (``make synth SYNTH_SIZES=N``).
    * - 1
      - 21,559
    * - 2
-     - 37,643
+     - 38,363
    * - 3
      - 53,246
 
@@ -130,22 +132,22 @@ machine, with the layout on 4 cores.
      - Measured
    * - cells after synthesis
      - under 40,000
-     - 37,643
+     - 38,363
    * - cells after layout (logic, without fill, decap and tap cells)
      - none set
-     - 45,145
+     - 47,425
    * - signal nets, unrouted nets
      - every net routed
-     - 45,867 nets, 0 unrouted
+     - 48,147 nets, 0 unrouted
    * - router DRC violations
      - none
      - 0
    * - worst setup slack, WC and BC
      - not negative
-     - +1,220.8 ps and +1,608.3 ps
+     - +1,124.2 ps and +1,554.9 ps
    * - worst hold slack, WC and BC
      - not negative
-     - +56.7 ps and +26.0 ps
+     - +55.3 ps and +22.4 ps
    * - routed netlist against the RTL
      - equivalent
      - equivalent

@@ -71,12 +71,12 @@ Each figure below was measured on this tree by the make target named with it.
 | Stuck-at coverage of a 20-pattern compare set on the capture netlist | none set | 94.45 % | `make pattern-coverage` |
 | Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 261,854 cells, worst setup slack +242.8 ps | `make synth` |
 | Synthesis at 24 cores, same corner and clock | no negative slack | 389,275 cells, worst setup slack +72.2 ps | `make synth` |
-| Layout of the top at 2 cores, ASAP7 (37,643 cells after synthesis, 45,145 after layout without fill and tap cells) | every net routed, no router DRC violation | 45,867 signal nets, 0 unrouted, 0 router DRC violations | `make pnr` |
-| Setup and hold slack of the routed 2-core layout at 400 MHz, slow (WC) and fast (BC) corner, reset pins timed | no negative slack | setup +1,220.8 ps (WC) and +1,608.3 ps (BC), hold +56.7 ps (WC) and +26.0 ps (BC) | `make pnr` |
+| Layout of the top at 2 cores, ASAP7 (38,363 cells after synthesis, 47,425 after layout without fill and tap cells) | every net routed, no router DRC violation | 48,147 signal nets, 0 unrouted, 0 router DRC violations | `make pnr` |
+| Setup and hold slack of the routed 2-core layout at 400 MHz, slow (WC) and fast (BC) corner, reset pins timed | no negative slack | setup +1,124.2 ps (WC) and +1,554.9 ps (BC), hold +55.3 ps (WC) and +22.4 ps (BC) | `make pnr` |
 | Routed 2-core netlist against the RTL | equivalent | equivalent (crossings between the clocks and glitches are not checked by the equivalence checker) | `make pnr` |
 | Top-level test `pattern_sets` (stream and compare, 6 patterns each) on the synthesized 2-core netlist with the kit's cell models, four-state, no cell delays | passes | passes, 646 egress words and 457 shifts checked | `make gls` |
 | Control outputs of the synthesized 2-core netlist after reset from an unknown state (scan enable, shift, four tile requests, `in_ready_o`, `out_valid_o`, `pready_o`, `pslverr_o`, `irq_o`, `tdo_o`) | all known | all known, and all but `in_ready_o` and `tdo_o` low, on 200 edges after reset | `make gls` |
 
-The 200-pattern payload-share runs take about a quarter of an hour each, so the regression runs the same tests over 20 patterns and `make payload-share` runs the full set. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed. The 16 and 24-core tops are over the 40,000-cell limit of one layout, so `make pnr` lays out the whole top at 2 cores (37,643 cells, the largest size under the limit, with 3 cores at 53,246) rather than unit by unit, and layout, hold and the fast corner are measured at that size only (see [doc/layout.rst](doc/layout.rst)).
+The 200-pattern payload-share runs take about a quarter of an hour each, so the regression runs the same tests over 20 patterns and `make payload-share` runs the full set. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed. The 16 and 24-core tops are over the 40,000-cell limit of one layout, so `make pnr` lays out the whole top at 2 cores (38,363 cells, the largest size under the limit, with 3 cores at about 53,000) rather than unit by unit, and layout, hold and the fast corner are measured at that size only (see [doc/layout.rst](doc/layout.rst)).
 
 See tools/ for the tools that run each step.
