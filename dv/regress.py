@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the regression list and print `N passed, N failed` as the last line."""
 import argparse
+import hashlib
 import os
 import re
 import signal
@@ -95,10 +96,34 @@ def build(row, root, jobs):
                        f" -j {jobs} -f {{filelist}} --top-module {{top}} {{params}} -Mdir {{build}} -o sim",
                        row, out)
     (root / out).mkdir(parents=True, exist_ok=True)
+    # A Verilator bench built from the same command and sources is taken as it
+    # is, because rebuilding the 16-core bench costs minutes.
+    stamp = root / out / "build.stamp"
+    key_text = None
+    if row["kind"] == "verilator":
+        key_text = source_digest(root, command)
+        if (root / out / "sim").is_file() and stamp.is_file() and stamp.read_text() == key_text:
+            log.parent.mkdir(parents=True, exist_ok=True)
+            log.write_text(f"$ {command}\nup to date, built from the same sources\n")
+            return None
+    stamp.unlink(missing_ok=True)
     rc, _, timed_out, _ = execute(command, root, 3600, log)
     if timed_out or rc != 0:
         return f"build error, log {os.path.relpath(log, ROOT)}"
+    if key_text is not None:
+        stamp.write_text(key_text)
     return None
+
+
+def source_digest(root, command):
+    """The build command and a digest of every source a bench can read."""
+    digest = hashlib.sha256(command.encode())
+    for folder in ("rtl", "dv", "formal"):
+        for path in sorted((root / folder).rglob("*")):
+            if path.is_file() and path.suffix in (".sv", ".svh", ".v", ".f", ".vlt", ".c", ".cpp", ".h"):
+                digest.update(str(path.relative_to(root)).encode())
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
 
 
 def judge(row, rc, out, timed_out):
