@@ -24,23 +24,23 @@ The launch unit is counted with the top level.
      - Endpoints
      - Worst slack
    * - bus port
-     - 716
-     - +676.6 ps
+     - 721
+     - +419.2 ps
    * - network nodes
-     - 30,249
-     - +390.4 ps
+     - 30,613
+     - +378.9 ps
    * - core slices
      - 30,304
-     - +411.5 ps
+     - +89.3 ps
    * - tile control
-     - 1,968
-     - +1,742.5 ps
+     - 2,416
+     - +1,480.5 ps
    * - registers
      - 7,319
-     - +439.6 ps
+     - +788.3 ps
    * - top level and launch unit
-     - 167
-     - +826.3 ps
+     - 168
+     - +858.3 ps
 
 Payload share
 -------------

@@ -69,8 +69,8 @@ Each figure below was measured on this tree by the make target named with it.
 | Widest legal fields through 16 nodes in steady state | one word per cycle | no cycle lost over 6,652 words | `make test` (`full_rate_widest`) |
 | Payload share over the 200-pattern set of the requirement, 16 tiles, compare mode, mask reload on and off | at least 97 % | 98.819 % and 98.818 %, no capture stall | `make payload-share` |
 | Stuck-at coverage of a 20-pattern compare set on the capture netlist | none set | 94.45 % | `make pattern-coverage` |
-| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 261,854 cells, worst setup slack +242.8 ps | `make synth` |
-| Synthesis at 24 cores, same corner and clock | no negative slack | 389,275 cells, worst setup slack +72.2 ps | `make synth` |
+| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 268,644 cells, worst setup slack +89.3 ps | `make synth` |
+| Synthesis at 24 cores, same corner and clock | no negative slack | 394,055 cells, worst setup slack +90.5 ps | `make synth` |
 | Layout of the top at 2 cores, ASAP7 (38,363 cells after synthesis, 47,425 after layout without fill and tap cells) | every net routed, no router DRC violation | 48,147 signal nets, 0 unrouted, 0 router DRC violations | `make pnr` |
 | Setup and hold slack of the routed 2-core layout at 400 MHz, slow (WC) and fast (BC) corner, reset pins timed | no negative slack | setup +1,124.2 ps (WC) and +1,554.9 ps (BC), hold +55.3 ps (WC) and +22.4 ps (BC) | `make pnr` |
 | Routed 2-core netlist against the RTL | equivalent | equivalent (crossings between the clocks and glitches are not checked by the equivalence checker) | `make pnr` |
