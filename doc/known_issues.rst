@@ -8,13 +8,14 @@ Failing tests
 
 No test of the regression list fails at present.
 
-* ``tap_tie_order`` passes in the simulator but fails when the TAP testbench
-  is built with Verilator: the APB read 0.357 ns after the TAP write reads the
+* ``vl_tap_tie_order``: the tie-order test passes in the simulator
+  (``tap_tie_order``) but fails when the TAP testbench is built with
+  Verilator: the APB read 0.357 ns after the TAP write reads the
   old value (0x3f3) where the register section's order gives the TAP's value
   (0xd77). The test places the two requests a fraction of a nanosecond apart
   on two unrelated clocks, so the two simulators may order the edges
-  differently. The cause is not yet found, so the Verilator build of this test
-  is kept out of the coverage list until it is.
+  differently. The cause is not yet found. The coverage list leaves this test
+  out until it is, because a failed run stops the coverage figures.
 
 Features not yet complete
 -------------------------
