@@ -6,7 +6,7 @@ Each item names a failing test, a missed target or a feature not yet built, with
 Failing tests
 -------------
 
-No test of the regression list fails at present.
+One test of the regression list fails, for the reason given.
 
 * ``vl_tap_tie_order``: the tie-order test passes in the simulator
   (``tap_tie_order``) but fails when the TAP testbench is built with
