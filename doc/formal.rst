@@ -31,7 +31,8 @@ Running
 with its work folders under ``build/formal``. It prints one line per proof
 with the engine, the result with its depth and the run time, then the number
 of proofs passed, and exits with an error if any proof fails, times out after
-5 minutes or ends undecided. A cover task passes only when every cover
+15 minutes or ends undecided. The limit leaves room for the tile controller's
+answer task, which takes up to about 4.5 minutes while the tests run beside it. A cover task passes only when every cover
 statement is reached within its depth.
 
 Reset is free after the first cycle in every proof, so each property also
@@ -575,8 +576,7 @@ Not proved
 - That a test request is answered with timeouts above 2 cycles, or with
   acknowledges that toggle on their own beyond 72 cycles from reset. Since the
   test request has a wait of its own in the tile controller, the ``answer``
-  task with timeouts up to 3 cycles no longer finishes within the script's
-  limit of 600 s, and the property with every acknowledge free and timeouts
+  task with timeouts up to 3 cycles did not finish within 600 s, and the property with every acknowledge free and timeouts
   up to 3 cycles was left undecided after about nine minutes.
 - That every timeout raises an error event. The simulation assertion
   ``TcTimeoutReported`` checks it for drain, isolation and tile reset

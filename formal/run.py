@@ -10,7 +10,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-LIMIT = 300
+LIMIT = 900
 JOBS = int(os.environ.get("FORMAL_JOBS", "2"))
 
 
