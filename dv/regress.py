@@ -117,7 +117,8 @@ def build(row, root, jobs):
 
 def source_digest(root, command):
     """The build command and a digest of every source a bench can read."""
-    digest = hashlib.sha256(command.encode())
+    # the number of build jobs does not change what is built
+    digest = hashlib.sha256(re.sub(r" -j \d+", "", command).encode())
     for folder in ("rtl", "dv", "formal"):
         for path in sorted((root / folder).rglob("*")):
             if path.is_file() and path.suffix in (".sv", ".svh", ".v", ".f", ".vlt", ".c", ".cpp", ".h"):
