@@ -29,8 +29,11 @@ Cover points
 These cover points are not hit by any test of the coverage list, so the
 stimulus they name is not yet tested:
 
-* ``StaleActiveLength``: no test sends a DATA packet with the active epoch,
-  no layout pending and another frame length.
+* ``cg_field_span8.cp_span.one``: no test of the coverage list now presents
+  a field that lies within one bus word at 8-bit width (an 8-bit stream field
+  on a byte boundary). The random-layout test drew one with seed 1 before its
+  generator changed for error injection, and seeds 1 to 11 no longer do. Fields
+  over two and three bus words at 8-bit width are hit.
 * ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
   for its drain acknowledge.
 * ``cg_reset_tile.reset_state.tile_ctl_x_drain``: no tile-control reset while

@@ -817,7 +817,7 @@ each point names an event of the specification, not a state of the design.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-.. list-table:: RTL coverage, ``make coverage``, 78 tests
+.. list-table:: RTL coverage, ``make coverage``, 98 tests
    :header-rows: 1
 
    * - Figure
@@ -825,13 +825,13 @@ Measured figures
      - Measured
    * - lines
      - at least 90 %
-     - 95.8 % (888 of 927 points)
+     - 96.0 % (939 of 978 points)
    * - branches
      - at least 90 %
-     - 93.9 % (1,450 of 1,544 points)
+     - 92.0 % (1,474 of 1,602 points)
    * - cover points of the test plan and the RTL
      - every one hit
-     - 42 of 58 hit, the other 16 listed in the known-issues list
+     - 44 of 58 hit, the other 14 listed in the known-issues list
    * - cover properties of the RTL
      - every one hit
      - 3 of 3
@@ -842,53 +842,50 @@ Measured figures
    * - File
      - Lines
      - Branches
-   * - ``rtl/bus/cpn_launch.sv``
-     - 38 of 52 (73.1 %)
-     - 46 of 68 (67.6 %)
    * - ``rtl/regs/cpn_reg_stage.sv``
      - 23 of 34 (67.6 %)
      - 12 of 16 (75.0 %)
+   * - ``rtl/bus/cpn_launch.sv``
+     - 41 of 54 (75.9 %)
+     - 49 of 72 (68.1 %)
    * - ``rtl/regs/cpn_regs.sv``
-     - 84 of 96 (87.5 %)
-     - 72 of 80 (90.0 %)
+     - 86 of 98 (87.8 %)
+     - 76 of 84 (90.5 %)
    * - ``rtl/core/cpn_core_slice.sv``
      - 48 of 48
-     - 140 of 160 (87.5 %)
+     - 138 of 160 (86.2 %)
    * - ``rtl/node/cpn_node.sv``
      - 51 of 51
      - 120 of 136 (88.2 %)
    * - ``rtl/node/cpn_node_epoch.sv``
-     - 255 of 255
-     - 455 of 476 (95.6 %)
+     - 289 of 289
+     - 461 of 510 (90.4 %)
+   * - ``rtl/common/cpn_cross_responder.sv``
+     - 19 of 20 (95.0 %)
+     - 42 of 44 (95.5 %)
+   * - ``rtl/tile/cpn_tile_ctl.sv``
+     - 43 of 44 (97.7 %)
+     - 43 of 46 (93.5 %)
    * - ``rtl/bus/cpn_framer.sv``
      - 16 of 17 (94.1 %)
      - 18 of 18
-   * - ``rtl/tile/cpn_tile_ctl.sv``
-     - 37 of 37
-     - 38 of 40 (95.0 %)
    * - ``rtl/core/cpn_lbist_ctl.sv``
      - 14 of 14
      - 25 of 26 (96.2 %)
-   * - ``rtl/tap/cpn_tap_if.sv``
-     - 19 of 20 (95.0 %)
-     - 40 of 40
 
 Every other file reaches all its points. ``cpn_crc32`` and
 ``cpn_phase_shifter`` hold no point. The missed points of the launch unit and
 the staging registers have not been analysed.
 
-The cover points not hit are the two loss events that have no flag yet, a
-stale DATA packet with the active epoch and another frame length, and the bus
-and tile-control resets in the drain, isolation, tile reset and release steps.
-The tests hit every width in both modes (4,246 to 47,065 samples per bin),
-fields over one, two and three bus words at width 8, both LAUNCH refusals at
-the ingress and both refused writes, X-heavy compare captures and capture
-stalls.
+The cover points not hit are a field within one bus word at width 8, and the
+bus and tile-control resets in the drain, isolation, tile reset and release
+steps. The tests hit every width in both modes, fields over two and three bus
+words at width 8, both loss events with a set retired, a stale DATA packet
+with the active epoch and another frame length, both LAUNCH refusals at the
+ingress and both refused writes, X-heavy compare captures and capture stalls.
 
-The 78 tests took 369 s on three threads, the longest
-``top_reconfig_gap_c16`` with 62 s. The builds take far longer: the 16-core
-bench built with a single output group compiled for over 20 minutes on a busy
-machine, so the run gives each build as many output groups as threads.
+The figures above come from one run of ``.ci/run`` on an 8-core machine, where
+the coverage step took 1,101 s, of which the 16-core build took 413 s.
 
 Mutants
 -------

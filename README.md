@@ -62,13 +62,17 @@ Each figure below was measured on this tree by the make target named with it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Regression (top level at 2 and 16 cores, node, APB, TAP, Verilator runs, formal harnesses in simulation, pattern tool and register header checks) | every test passes | 116 passed, 0 failed | `make test` |
+| Regression (top level at 2 and 16 cores, node, APB, TAP, Verilator runs, formal harnesses in simulation, pattern tool and register header checks) | every test passes | 169 passed, 0 failed, and the listed `vl_tap_tie_order` reported apart | `make test` |
 | Random cubes with 150 care bits that encode (1,000 cubes, seed 1) | at least 95 % | 994 of 1,000 (99.4 %), misses printed | `make encode-rate` |
-| Payload share of ingress cycles, 16 tiles, compare mode, 20 patterns, mask reload on and off | at least 97 % | 98.816 % and 98.813 %, no capture stall | `make test` (`payload_share`, `payload_share_noreload`) |
+| Payload share of ingress cycles, 16 tiles, compare mode, 20 patterns, mask reload on and off, in Verilator | at least 97 % | 98.816 % and 98.813 %, no capture stall | `make test` (`payload_share`, `payload_share_noreload`) |
 | Largest gap from the last frame of a layout to the first frame of the next, 16 tiles, at 8, 16 and 32-bit width | at most 32 cycles, no misaligned bit | 9, 5 and 3 cycles, every bit checked | `make test` (`reconfig_gap`) |
 | Widest legal fields through 16 nodes in steady state | one word per cycle | no cycle lost over 6,652 words | `make test` (`full_rate_widest`) |
-| Payload share over the 200-pattern set of the requirement, 16 tiles, compare mode, mask reload on and off | at least 97 % | 98.819 % and 98.818 %, no capture stall | `make payload-share` |
+| Payload share over the 200-pattern set of the requirement, 16 tiles, compare mode, mask reload on and off, in Verilator | at least 97 % | 98.819 % and 98.818 %, no capture stall | `make payload-share` |
 | Stuck-at coverage of a 20-pattern compare set on the capture netlist | none set | 94.45 % | `make pattern-coverage` |
+| Formal proofs (FIFO, skid buffer, owner arbiter, handshake, tile controller with the sequencer, gearbox, egress lanes, node stages, whole node and stage B progress) | every proof passes, a bounded one with its depth | 23 of 23 tasks passed: 13 full proofs, 4 bounded (depths 15, 17, 32 and 72) and 6 cover tasks | `make formal` |
+| Mutants, 30 one-line faults drawn across the units (deliberate test bugs, each on a copy) | every row killed, at most two waived | 27 killed, `M019` proved equivalent by EQY, `M014` and `M029` waived with their reasons | `make mutants` |
+| Line and branch coverage of the RTL, merged over the top level at 2 and 16 cores and the node, APB and TAP benches, in Verilator | at least 90 % each | 96.0 % of lines, 92.0 % of branches | `make coverage` |
+| Cover points of the test plan | every one hit | 44 of 58 hit, the other 14 listed in the known-issues list | `make coverage` |
 | Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 268,644 cells, worst setup slack +89.3 ps | `make synth` |
 | Synthesis at 24 cores, same corner and clock | no negative slack | 394,055 cells, worst setup slack +90.5 ps | `make synth` |
 | Layout of the top at 2 cores, ASAP7 (38,363 cells after synthesis, 47,425 after layout without fill and tap cells) | every net routed, no router DRC violation | 48,147 signal nets, 0 unrouted, 0 router DRC violations | `make pnr` |
@@ -77,6 +81,6 @@ Each figure below was measured on this tree by the make target named with it.
 | Top-level test `pattern_sets` (stream and compare, 6 patterns each) on the synthesized 2-core netlist with the kit's cell models, four-state, no cell delays | passes | passes, 646 egress words and 457 shifts checked | `make gls` |
 | Control outputs of the synthesized 2-core netlist after reset from an unknown state (scan enable, shift, four tile requests, `in_ready_o`, `out_valid_o`, `pready_o`, `pslverr_o`, `irq_o`, `tdo_o`) | all known | all known, and all but `in_ready_o` and `tdo_o` low, on 200 edges after reset | `make gls` |
 
-The 200-pattern payload-share runs take about a quarter of an hour each, so the regression runs the same tests over 20 patterns and `make payload-share` runs the full set. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed. The 16 and 24-core tops are over the 40,000-cell limit of one layout, so `make pnr` lays out the whole top at 2 cores (38,363 cells, the largest size under the limit, with 3 cores at about 53,000) rather than unit by unit, and layout, hold and the fast corner are measured at that size only (see [doc/layout.rst](doc/layout.rst)).
+The regression runs the payload-share tests over 20 patterns and `make payload-share` runs the full 200-pattern set, both in Verilator, where each 200-pattern run takes two to three minutes. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed. The 16 and 24-core tops are over the 40,000-cell limit of one layout, so `make pnr` lays out the whole top at 2 cores (38,363 cells, the largest size under the limit, with 3 cores at about 53,000) rather than unit by unit, and layout, hold and the fast corner are measured at that size only (see [doc/layout.rst](doc/layout.rst)).
 
 See tools/ for the tools that run each step.
