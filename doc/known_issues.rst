@@ -17,6 +17,16 @@ One test of the regression list fails, for the reason given.
   differently. The cause is not yet found. The coverage list leaves this test
   out until it is, because a failed run stops the coverage figures.
 
+Targets not met
+---------------
+
+* The whole of ``.ci/run`` took 1,905 s on an 8-core machine in its last
+  complete run, against an aim of 30 minutes. The coverage step (1,086 s, with
+  its own 16-core Verilator build) and the simulator regression (738 s) run one
+  after the other and set the time. A run pinned to two cores has not been
+  measured, so the margin to the 120-minute limit on a 2-core machine is not
+  known.
+
 Features not yet complete
 -------------------------
 
@@ -31,8 +41,8 @@ stimulus they name is not yet tested:
 
 * ``cg_field_span8.cp_span.one``: no test of the coverage list now presents
   a field that lies within one bus word at 8-bit width (an 8-bit stream field
-  on a byte boundary). The random-layout test drew one with seed 1 before its
-  generator changed for error injection, and seeds 1 to 11 no longer do. Fields
+  on a byte boundary). The random-layout test drew one with seed 1 before the
+  error-injection change to that test, and seeds 1 to 11 do not now. Fields
   over two and three bus words at 8-bit width are hit.
 * ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
   for its drain acknowledge.

@@ -73,6 +73,7 @@ Each figure below was measured on this tree by the make target named with it.
 | Mutants, 30 one-line faults drawn across the units (deliberate test bugs, each on a copy) | every row killed, at most two waived | 27 killed, `M019` proved equivalent by EQY, `M014` and `M029` waived with their reasons | `make mutants` |
 | Line and branch coverage of the RTL, merged over the top level at 2 and 16 cores and the node, APB and TAP benches, in Verilator | at least 90 % each | 96.0 % of lines, 92.0 % of branches | `make coverage` |
 | Cover points of the test plan | every one hit | 44 of 58 hit, the other 14 listed in the known-issues list | `make coverage` |
+| The whole CI run (lint, elaboration, tests, payload share, coverage, formal, mutants) on 8 cores | about 30 minutes | 1,905 s, 227 passed, 0 failed | `bash .ci/run` |
 | Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 268,644 cells, worst setup slack +89.3 ps | `make synth` |
 | Synthesis at 24 cores, same corner and clock | no negative slack | 394,055 cells, worst setup slack +90.5 ps | `make synth` |
 | Layout of the top at 2 cores, ASAP7 (38,363 cells after synthesis, 47,425 after layout without fill and tap cells) | every net routed, no router DRC violation | 48,147 signal nets, 0 unrouted, 0 router DRC violations | `make pnr` |
