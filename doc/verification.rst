@@ -1,8 +1,8 @@
 Top-level verification
 ======================
 
-The top-level testbench drives ``cpn_top`` at ``NumCores`` = 2 (and 16 for the
-smoke test) through its ports only. A tester model sends packets over the
+The top-level testbench drives ``cpn_top`` at ``NumCores`` = 2 through its
+ports only, and at 16 and 24 for the smoke test and the 16-tile tests. A tester model sends packets over the
 ingress lanes, a monitor takes every egress transfer under random
 backpressure, and behavioural models stand in for the tiles, their on-chip
 clock controllers, their fabric and their power controllers. A transaction-level
@@ -282,7 +282,7 @@ egress never stalled.
      - Covers
    * - ``smoke``
      - every core in stream mode, two patterns and the unload
-     - end to end at 2 and 16 cores
+     - end to end at 2, 16 and 24 cores
    * - ``stream_widths``
      - stream mode with mask reload, width 32, then 16, then 8 between
        packets, ending with an empty DATA packet
