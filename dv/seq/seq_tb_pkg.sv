@@ -3,8 +3,8 @@ package seq_tb_pkg;
   import cpn_pkg::*;
 
   localparam int unsigned QueueEntries = 8;
-  localparam int unsigned RespLatency = 4;
-  localparam int unsigned FailLatency = 3;
+  localparam longint RespLatency = 4;
+  localparam longint FailLatency = 3;
 
   typedef logic [ChainLen-1:0] chain_t;
 

@@ -14,9 +14,11 @@ module tb_seq;
 
   logic clk;
   logic rst_n;
+  logic rst_sync_n;
 
   // node side
   core_word_t word;
+  logic word_offer;
   logic word_valid;
   logic word_ready;
   logic [ShiftWordW-1:0] resp;
@@ -65,7 +67,7 @@ module tb_seq;
   ) u_seq (
     .clk_i          (clk),
     .rst_ni         (rst_n),
-    .rst_sync_ni    (rst_n),
+    .rst_sync_ni    (rst_sync_n),
     .word_i         (word),
     .word_valid_i   (word_valid),
     .word_ready_o   (word_ready),
@@ -151,6 +153,9 @@ module tb_seq;
 
   assign resp_taken = resp_valid && resp_ready;
 
+  // the node shares the reset, so its word valid falls with it at once
+  assign word_valid = word_offer && rst_n;
+
   // stand-in tile: 256 chains of 32 flops, tail at position 31
   chain_t tile_chain[NumChains];
   chain_t capture_key[NumChains];
@@ -168,6 +173,7 @@ module tb_seq;
   typedef struct {
     longint due;
     logic [NumChains-1:0] inputs;
+    logic [NumChains-1:0] tails;
   } shift_t;
 
   // environment
@@ -178,8 +184,8 @@ module tb_seq;
   longint max_cycles;
   int unsigned errors;
   string first_error;
-  bit running;
-  bit finished;
+  bit running = 1'b0;
+  bit finished = 1'b0;
   int unsigned tail_left;
 
   // stimulus knobs
@@ -200,6 +206,10 @@ module tb_seq;
   int unsigned settle_change_percent;
   int unsigned clear_percent;
   bit full_rate;
+  int unsigned reset_gap_min;
+  int unsigned reset_gap_max;
+  int unsigned reset_edges_min;
+  int unsigned reset_edges_max;
   bit trace;
 
   // pass requirements
@@ -207,6 +217,7 @@ module tb_seq;
   int unsigned min_errors;
   int unsigned min_full_waits;
   int unsigned min_responses;
+  int unsigned min_resets;
 
   // driver and stand-in state
   core_word_t word_queue[$];
@@ -215,6 +226,11 @@ module tb_seq;
   mode_e last_mode;
   bit last_reload;
   bit settle_pending;
+  bit in_reset;
+  bit occ_stray;
+  bit request_before;
+  bit answer_before;
+  prng reset_rng;
   int unsigned stall_left;
   bit occ_busy;
   longint occ_due;
@@ -240,6 +256,7 @@ module tb_seq;
   response_t expect_queue[$];
   shift_t shift_queue[$];
   longint mismatch_edges[$];
+  longint maybe_edges[$];
   bit fail_expected;
   bit fail_unknown;
   bit hold_pending;
@@ -260,6 +277,9 @@ module tb_seq;
   int unsigned modes_seen;
   int unsigned settle_zero_shifts;
   int unsigned unknown_bits;
+  int unsigned resets;
+  int unsigned resets_owed;
+  int unsigned resets_capture;
 
   function automatic void report(string text);
     errors++;
@@ -294,6 +314,11 @@ module tb_seq;
     min_errors = 0;
     min_full_waits = 0;
     min_responses = 500;
+    reset_gap_min = 0;
+    reset_gap_max = 0;
+    reset_edges_min = 2;
+    reset_edges_max = 5;
+    min_resets = 0;
     case (name)
       "random": ;
       "credit": begin
@@ -315,6 +340,22 @@ module tb_seq;
         cut_percent = 0;
         marker_percent = 50;
         full_rate = 1'b1;
+      end
+      "reset": begin
+        segments = 24;
+        error_percent = 10;
+        reset_gap_min = 50;
+        reset_gap_max = 700;
+        min_resets = 3;
+      end
+      "reset_short": begin
+        segments = 24;
+        error_percent = 10;
+        reset_gap_min = 50;
+        reset_gap_max = 700;
+        reset_edges_min = 1;
+        reset_edges_max = 1;
+        min_resets = 3;
       end
       "capture_error": begin
         segments = 16;
@@ -493,6 +534,7 @@ module tb_seq;
       step.inputs = phase_shift(ring);
       for (int i = 0; i < NumChains; i++) begin
         tails[i] = model_chain[i][ChainLen-1];
+        step.tails[i] = tails[i];
         model_chain[i] = {model_chain[i][ChainLen-2:0], step.inputs[i]};
       end
       for (int k = 0; k < CompactW; k++) begin
@@ -507,7 +549,7 @@ module tb_seq;
         entry.data[15:8] = mismatch;
         entry.care[15:8] &= care;
         if ((mismatch & care) != '0) mismatch_edges.push_back(taken_at);
-        if ((~care & ~item.data[23:16]) != '0) fail_unknown = 1'b1;
+        else if ((~care & ~item.data[23:16]) != '0) maybe_edges.push_back(taken_at);
       end
       shift_queue.push_back(step);
       if (index == masks + InitWords + ShiftWords - 1) begin
@@ -518,6 +560,100 @@ module tb_seq;
     expect_queue.push_back(entry);
   endfunction
 
+  // tile controller and tile stand-ins, which the bus reset leaves running
+  function automatic void tile_step();
+    chain_t next_chain[NumChains];
+    bit answer;
+
+    answer = capture_done || capture_err;
+    if (trace && answer) $display("cycle %0d capture answer done %b stray %b pending %b", cycle, capture_done, occ_stray, capture_pending);
+    if (answer) begin
+      if (capture_pending) begin
+        if (capture_done) begin
+          captures_done++;
+          if (!(word_valid && word.last)) done_check = cycle + 1;
+        end else begin
+          in_error = 1'b1;
+          error_edge = cycle;
+          if (!quiet) quiet_from = cycle + 1;
+          quiet = 1'b1;
+          capture_errors++;
+        end
+        capture_pending = 1'b0;
+      end else if (!occ_stray) begin
+        report("capture answer with no capture owed");
+      end
+      occ_busy = 1'b0;
+      occ_stray = 1'b0;
+    end else if (capture_req && !occ_busy) begin
+      occ_busy = 1'b1;
+      occ_stray = !rst_n;
+      occ_due = cycle + longint'(rng.range(capture_min, capture_max));
+      occ_error = rng.percent(error_percent);
+    end
+    capture_done <= occ_busy && occ_due == cycle + 1 && !occ_error;
+    capture_err <= occ_busy && occ_due == cycle + 1 && occ_error;
+
+    next_chain = tile_chain;
+    if (scan_en && shift) begin
+      for (int i = 0; i < NumChains; i++) next_chain[i] = {tile_chain[i][ChainLen-2:0], scan_in[i]};
+    end else if (capture_done) begin
+      pulse_chains(next_chain);
+      pulse_chains(next_chain);
+    end
+    for (int i = 0; i < NumChains; i++) tile_chain[i] <= next_chain[i];
+    if (!rst_n) model_chain = next_chain;
+    request_before = capture_req;
+    answer_before = answer;
+  endfunction
+
+  // bus reset: the node stand-in and the tile controller stand-in are reset
+  // with the sequencer, and the tile keeps its chains
+  function automatic void reset_step();
+    if (trace) $display("cycle %0d in reset, sync %b", cycle, rst_sync_n);
+    if (scan_en || shift || resp_valid) report("scan enable, shift or response valid high in reset");
+    if (!rst_sync_n && capture_req) report("capture request high in the reset of its own flop");
+    if (in_reset && rst_sync_n && capture_req != (request_before && !answer_before)) begin
+      report("capture request changed in a bus reset other than by a capture answer");
+    end
+    if (!in_reset) begin
+      resets++;
+      if (expect_queue.size() != 0) resets_owed++;
+      if (capture_pending || capture_req) resets_capture++;
+    end
+    in_reset = 1'b1;
+    if (occ_busy) occ_stray = 1'b1;
+    expect_queue.delete();
+    shift_queue.delete();
+    mismatch_edges.delete();
+    maybe_edges.delete();
+    word_queue.delete();
+    ring = '0;
+    staging_mask = '1;
+    staging_known = '1;
+    active_mask = '1;
+    active_known = '1;
+    position = 0;
+    fresh = 1'b1;
+    in_error = 1'b0;
+    capture_pending = 1'b0;
+    quiet = 1'b1;
+    quiet_from = cycle;
+    rise_due = -1;
+    done_check = -1;
+    fail_expected = 1'b0;
+    fail_unknown = 1'b0;
+    hold_pending = 1'b0;
+    scan_run = 0;
+    stall_left = 0;
+    last_was_marker = 1'b1;
+    settle_pending = 1'b0;
+    tile_step();
+    word_offer <= 1'b0;
+    resp_ready <= 1'b0;
+    fail_clear <= 1'b0;
+  endfunction
+
   // every check and every stand-in works on the values of the cycle that
   // ends at this edge, and drives the next cycle through nonblocking writes
   function automatic void edge_step();
@@ -525,15 +661,16 @@ module tb_seq;
     bit resp_taken_now;
     int unsigned run_before;
     bit fail_set;
+    bit fail_maybe;
     int unsigned owed;
-    chain_t next_chain[NumChains];
     response_t head;
 
+    in_reset = 1'b0;
     word_taken = word_valid && word_ready;
     owed = expect_queue.size();
     if (trace) begin
-      $display("cycle %0d word %b/%b last %b resp %b/%b owed %0d scan_en %b shift %b capture_req %b", cycle,
-               word_valid, word_ready, word.last, resp_valid, resp_ready, owed, scan_en, shift, capture_req);
+      $display("cycle %0d rst %b%b word %b/%b last %b resp %b/%b owed %0d scan_en %b shift %b capture_req %b fail %b/%b", cycle, rst_n, rst_sync_n,
+               word_valid, word_ready, word.last, resp_valid, resp_ready, owed, scan_en, shift, capture_req, fail, fail_expected);
     end
     resp_taken_now = resp_valid && resp_ready;
 
@@ -568,13 +705,21 @@ module tb_seq;
       report($sformatf("fail flag %b, expected %b", fail, fail_expected));
     end
     fail_set = 1'b0;
+    fail_maybe = 1'b0;
     while (mismatch_edges.size() != 0 && mismatch_edges[0] + FailLatency <= cycle) begin
       if (mismatch_edges[0] + FailLatency == cycle) fail_set = 1'b1;
       void'(mismatch_edges.pop_front());
     end
+    while (maybe_edges.size() != 0 && maybe_edges[0] + FailLatency <= cycle) begin
+      if (maybe_edges[0] + FailLatency == cycle) fail_maybe = 1'b1;
+      void'(maybe_edges.pop_front());
+    end
     if (fail_set) begin
       fail_expected = 1'b1;
+      fail_unknown = 1'b0;
       fail_sets++;
+    end else if (fail_maybe) begin
+      fail_unknown = 1'b1;
     end else if (fail_clear) begin
       fail_expected = 1'b0;
       fail_unknown = 1'b0;
@@ -595,6 +740,7 @@ module tb_seq;
         report("shift pulse with no shift word taken in the cycle before");
       end else begin
         if (scan_in !== shift_queue[0].inputs) report("chain inputs at a shift differ from the ring's phase shifter");
+        if (scan_out !== shift_queue[0].tails) report("chain tails at a shift differ from the chains the model expects");
         void'(shift_queue.pop_front());
       end
     end else if (shift_queue.size() != 0 && shift_queue[0].due <= cycle) begin
@@ -605,6 +751,7 @@ module tb_seq;
     if (quiet && cycle >= quiet_from && (scan_en || shift || capture_req)) begin
       report("scan enable, shift or capture request outside a test or in the error state");
     end
+    if (scan_active !== scan_en) report("scan active differs from scan enable with scan allow high");
     if (rise_due == cycle && !scan_en) report("scan enable not up in the cycle after the first word of a test");
     if (done_check == cycle && (!scan_en || capture_req)) begin
       report("scan enable not up or capture request not down in the cycle after capture done");
@@ -613,10 +760,10 @@ module tb_seq;
     // capture request
     if (capture_pending) begin
       if (cycle > last_shift && scan_en) report("scan enable high after the last shift of a pattern");
-      if (cycle == last_shift + settle + 1 && !capture_req) begin
+      if (cycle == last_shift + longint'(settle) + 1 && !capture_req) begin
         report($sformatf("capture request not up %0d cycles after the last shift", settle + 1));
       end
-      if (cycle < last_shift + settle + 1 && capture_req) report("capture request up before the fall settle ended");
+      if (cycle < last_shift + longint'(settle) + 1 && capture_req) report("capture request up before the fall settle ended");
     end else if (capture_req) begin
       report("capture request with no pattern waiting for its capture");
     end
@@ -633,46 +780,19 @@ module tb_seq;
     end
     if (word_valid && owed == QueueEntries) full_waits++;
 
+    // the tile captures on this edge, and a shift word taken now shifts on the
+    // next. A capture answer left over from a reset is dropped under a shift.
+    if (capture_done && !(scan_en && shift)) begin
+      pulse_chains(model_chain);
+      pulse_chains(model_chain);
+    end
     if (word_taken) model_take(word, cycle);
     if (expect_queue.size() > QueueEntries) begin
       report($sformatf("%0d response words owed, the queue holds %0d", expect_queue.size(), QueueEntries));
     end
     if (expect_queue.size() > max_owed) max_owed = expect_queue.size();
 
-    // tile controller stand-in and the tile's capture
-    if (capture_done || capture_err) begin
-      if (!capture_pending) begin
-        report("capture answer with no capture owed");
-      end else if (capture_done) begin
-        pulse_chains(model_chain);
-        pulse_chains(model_chain);
-        captures_done++;
-        if (!(word_valid && word.last)) done_check = cycle + 1;
-      end else begin
-        in_error = 1'b1;
-        error_edge = cycle;
-        if (!quiet) quiet_from = cycle + 1;
-        quiet = 1'b1;
-        capture_errors++;
-      end
-      capture_pending = 1'b0;
-      occ_busy = 1'b0;
-    end else if (capture_req && !occ_busy) begin
-      occ_busy = 1'b1;
-      occ_due = cycle + longint'(rng.range(capture_min, capture_max));
-      occ_error = rng.percent(error_percent);
-    end
-    capture_done <= occ_busy && occ_due == cycle + 1 && !occ_error;
-    capture_err <= occ_busy && occ_due == cycle + 1 && occ_error;
-
-    next_chain = tile_chain;
-    if (scan_en && shift) begin
-      for (int i = 0; i < NumChains; i++) next_chain[i] = {tile_chain[i][ChainLen-2:0], scan_in[i]};
-    end else if (capture_done) begin
-      pulse_chains(next_chain);
-      pulse_chains(next_chain);
-    end
-    for (int i = 0; i < NumChains; i++) tile_chain[i] <= next_chain[i];
+    tile_step();
 
     // node stand-in: words
     if (!word_valid || word_ready) begin
@@ -687,10 +807,10 @@ module tb_seq;
       end
       if (word_queue.size() != 0 && rng.percent(valid_percent) && !settle_pending) begin
         word <= word_queue.pop_front();
-        word_valid <= 1'b1;
+        word_offer <= 1'b1;
       end else begin
         word <= $bits(core_word_t)'(rng.next());
-        word_valid <= 1'b0;
+        word_offer <= 1'b0;
       end
     end
 
@@ -713,15 +833,14 @@ module tb_seq;
   endfunction
 
   always @(posedge clk) begin
-    if (running) begin
-      edge_step();
+    if (running && !finished) begin
+      if (rst_n) edge_step();
+      else reset_step();
       cycle++;
       if (errors != 0) begin
-        running <= 1'b0;
         finished <= 1'b1;
       end else if (drained()) begin
         if (tail_left == 0) begin
-          running <= 1'b0;
           finished <= 1'b1;
         end else begin
           tail_left--;
@@ -729,6 +848,38 @@ module tb_seq;
       end
     end
   end
+
+  // the reset asserts between edges and is released on an edge
+  task automatic bus_resets();
+    int unsigned length;
+    int unsigned sync_edge;
+
+    if (reset_gap_max == 0) return;
+    forever begin
+      repeat (reset_rng.range(reset_gap_min, reset_gap_max)) @(posedge clk);
+      case (reset_rng.below(3))
+        1: for (int n = 0; n < 4000 && !capture_req; n++) @(posedge clk);
+        2: for (int n = 0; n < 4000 && expect_queue.size() < QueueEntries - 2; n++) @(posedge clk);
+        default: ;
+      endcase
+      if (segments_left == 0) return;
+      length = reset_rng.range(reset_edges_min, reset_edges_max);
+      sync_edge = reset_rng.range(1, length);
+      if (reset_rng.percent(50)) begin
+        #(HalfPeriod / 2);
+        rst_n = 1'b0;
+      end else begin
+        rst_n <= 1'b0;
+      end
+      for (int unsigned n = 1; n <= length; n++) begin
+        @(posedge clk);
+        if (n == sync_edge) rst_sync_n <= 1'b0;
+      end
+      rst_n <= 1'b1;
+      if (sync_edge == length) @(posedge clk);
+      rst_sync_n <= 1'b1;
+    end
+  endtask
 
   function automatic void judge();
     if (errors == 0 && responses_compared < min_responses) begin
@@ -744,7 +895,10 @@ module tb_seq;
       report($sformatf("a word waited at %0d owed responses in %0d cycles, %0d wanted", QueueEntries,
                        full_waits, min_full_waits));
     end
-    if (errors == 0 && full_rate && max_owed > RespLatency) begin
+    if (errors == 0 && resets < min_resets) begin
+      report($sformatf("only %0d bus resets, %0d wanted", resets, min_resets));
+    end
+    if (errors == 0 && full_rate && longint'(max_owed) > RespLatency) begin
       report($sformatf("%0d responses owed at full rate, at most %0d expected", max_owed, RespLatency));
     end
   endfunction
@@ -754,11 +908,10 @@ module tb_seq;
     if (!$value$plusargs("seed=%d", seed)) seed = longint'($urandom());
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     rng = new(seed);
+    reset_rng = new(~seed);
     trace = $test$plusargs("trace");
     errors = 0;
     cycle = 0;
-    running = 1'b0;
-    finished = 1'b0;
     if (!configure(test_name)) begin
       $display("TEST %s FAIL no such test", test_name);
       $error("no such test");
@@ -797,11 +950,16 @@ module tb_seq;
     settle_pending = 1'b0;
     stall_left = 0;
     occ_busy = 1'b0;
+    in_reset = 1'b0;
+    occ_stray = 1'b0;
+    request_before = 1'b0;
+    answer_before = 1'b0;
     tail_left = TailCycles;
 
     rst_n = 1'b0;
+    rst_sync_n = 1'b0;
     word = '0;
-    word_valid = 1'b0;
+    word_offer = 1'b0;
     resp_ready = 1'b0;
     capture_done = 1'b0;
     capture_err = 1'b0;
@@ -809,9 +967,13 @@ module tb_seq;
     settle = SettleW'(rng.range(0, settle_max));
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
+    rst_sync_n <= 1'b1;
     @(posedge clk);
     running <= 1'b1;
 
+    fork
+      bus_resets();
+    join_none
     while (!finished && cycle < max_cycles) @(posedge clk);
     if (!finished) begin
       $display("TEST %s FAIL watchdog: not finished after %0d cycles", test_name, max_cycles);
@@ -823,6 +985,8 @@ module tb_seq;
              seed, words_taken, responses_compared, markers_taken, shifts_seen, captures_done);
     $display("seq: %0d capture errors, %0d zero words in error, %0d cycles a word waited at full credit",
              capture_errors, error_words, full_waits);
+    $display("seq: %0d bus resets, %0d with responses owed, %0d with a capture waiting", resets, resets_owed,
+             resets_capture);
     $display("seq: most responses owed %0d, %0d fail sets, %0d shifts at settle 0, %0d words with unknown mask bits",
              max_owed, fail_sets, settle_zero_shifts, unknown_bits);
     if (errors != 0) begin
