@@ -25,6 +25,7 @@ Coreopsis-PSN is a packetized scan network that carries compressed scan data bet
    protocol_models
    formal
    node_tb
+   seq_tb
    apb_tb
    tap_tb
    pattern_tool
