@@ -685,6 +685,45 @@ share tests and no stall cycle is seen.
      - none
      - ``width_change_excluded``
 
+Sequencer unit tests
+~~~~~~~~~~~~~~~~~~~~
+
+Behind the node the sequencer's own limit of 8 owed responses can never be
+reached, because the node holds back shift words at the same count. These
+tests drive the sequencer with the decompressor and the compactor on their
+own (see Sequencer testbench), with a node stand-in that offers words whenever
+it has them.
+
+.. list-table:: Sequencer tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``seq_random``, ``seq_random_s2``, ``seq_random_s3``
+     - random segments of stream and compare patterns, cut patterns, end
+       markers and restarts, random backpressure at both ports, random
+       settle, capture errors. Every response word, chain input, tail and
+       scan port event against the model.
+     - Core slice, Pipeline, Sequencer and Scan port timing
+   * - ``seq_credit``
+     - word valid in every cycle and long response stalls, so a word waits
+       with 8 responses owed for at least 20 cycles
+     - the queue bound of 8 owed responses, mask and init words taken with
+       credit left
+   * - ``seq_full_rate``
+     - both ports at full rate, whole patterns
+     - one word per cycle within a pattern, at most 4 responses owed
+   * - ``seq_capture_error``
+     - capture errors in 40 % of the requests
+     - Capture error: zero answers, no scan activity until an end marker
+   * - ``seq_reset``, ``seq_reset_short``
+     - bus resets of 2 to 5 edges, and of one edge, during scan, with
+       responses owed and with a capture request up
+     - Bus-domain reset
+
+Each runs in the simulator and, with the prefix ``vl_``, in Verilator.
+
 Running
 -------
 
@@ -709,7 +748,7 @@ Coverage
 
 Line and branch coverage of the RTL is measured with Verilator, because the
 simulator counts none. ``make coverage`` builds ``tb_top`` at ``NumCores`` = 2
-and 16, ``tb_node``, ``tb_apb`` and ``tb_tap`` with ``--coverage-line
+and 16, ``tb_node``, ``tb_seq``, ``tb_apb`` and ``tb_tap`` with ``--coverage-line
 --coverage-user`` and the flags of the regression's Verilator rows, except
 that the C++ is compiled without optimization (the 16-core bench takes longer
 to compile than its tests take to run). It runs the tests listed in
@@ -719,8 +758,8 @@ files and every cover point with its hit count to ``build/cov/summary.txt``,
 and the annotated sources to ``build/cov/annotated``. CI runs it.
 
 The list holds every top-level test of the regression at 2 and 16 cores
-(the payload share tests over 20 patterns), and every node, APB and TAP bench
-test, with the seeds and pattern files of the regression rows. Verilator
+(the payload share tests over 20 patterns), and every node, sequencer, APB
+and TAP bench test, with the seeds and pattern files of the regression rows. Verilator
 starts every state at a random value drawn from the seed.
 
 Verilator's line points are blocks of statements (a process body, an arm of
@@ -898,7 +937,7 @@ is killed only when its test prints a FAIL line, including the cycle
 watchdog's, or an assertion fails. A build error, a crash or the wall-clock
 limit of the test list is no kill. ``MUTANT_ARGS="--only M006"`` runs one row
 (ids separated by commas run several). Each row names the shortest test that
-was seen to kill it, a node or APB bench test where one does, otherwise a
+was seen to kill it, a node, sequencer or APB bench test where one does, otherwise a
 2-core top-level test.
 
 .. list-table:: Mutant results, ``make mutants``, the simulator
@@ -962,8 +1001,8 @@ was seen to kill it, a node or APB bench test where one does, otherwise a
      - killed, wrong chain contents at capture
    * - ``M014``
      - core
-     - ``top_compare_widths_c2``
-     - survived, waived (see Known issues)
+     - ``seq_credit``
+     - killed, 9 responses owed (bench check)
    * - ``M015``
      - core
      - ``top_compare_widths_c2``
@@ -1039,14 +1078,18 @@ kills it where ``top_lbist_signature_c2`` did not), ``M024``
 Each was run on its mutant copy, ``M024`` from a scratch copy of the table
 and the others with ``--only``.
 
-No equivalence proof was made for ``M014`` or ``M029``. An EQY run of each
-at its own unit (``cpn_seq`` and ``cpn_reg_stage``, PDR on every partition)
-cannot hold, because the unit shows the difference at its ports: the extra
-credit at ``word_ready_o`` with free inputs, and the reset value at
-``append_o``. The logic that hides each difference (the node's limit of
-unanswered shift words, and the launch unit that reads the flag only in a
-launch) lies in another branch of the hierarchy, so the smallest unit that
-could show equivalence is ``cpn_top``, which was not attempted.
+``M014`` survives every top-level test, because the node holds back shift
+words at the sequencer's own limit. It is killed by ``seq_credit`` of the
+sequencer testbench, run with ``--only M014``, where the bench counts 9
+responses owed. The sequencer's assertion ``SeqOwedBound``, the compactor's
+``CompactorNoOverflow`` and the response scoreboard also fail on it when the
+bench's count check is taken out of a scratch copy.
+
+No equivalence proof was made for ``M029``. An EQY run at its own unit
+(``cpn_reg_stage``, PDR on every partition) cannot hold, because the unit
+shows the reset value at ``append_o``. The launch unit that reads the flag
+only in a launch lies in another branch of the hierarchy, so the smallest
+unit that could show equivalence is ``cpn_top``, which was not attempted.
 
 Model assumptions
 -----------------
