@@ -6,7 +6,7 @@ Each item names a failing test, a missed target or a feature not yet built, with
 Failing tests
 -------------
 
-One test of the regression list fails, for the reason given.
+Two tests of the regression list fail, for the reasons given.
 
 * ``vl_tap_tie_order``: the tie-order test passes in the simulator
   (``tap_tie_order``) but fails when the TAP testbench is built with
@@ -16,6 +16,13 @@ One test of the regression list fails, for the reason given.
   on two unrelated clocks, so the two simulators may order the edges
   differently. The cause is not yet found. The coverage list leaves this test
   out until it is, because a failed run stops the coverage figures.
+* ``seq_reset_short``: with bus resets that are low on one clock edge only,
+  the sequencer's assertion ``SeqScanPortAsWanted`` fails in the simulator at
+  that edge, whenever scan enable was wanted in the cycle before the reset.
+  Its ``disable iff`` sees the reset already released on that edge, and its
+  ``$past`` value comes from before the reset. Every check of the sequencer
+  testbench passes, and Verilator (``vl_seq_reset_short``) does not fail the
+  assertion. Resets of two edges or more (``seq_reset``) pass.
 
 Targets not met
 ---------------
@@ -77,13 +84,6 @@ Mutants
 The mutant table holds deliberate test bugs, each applied to a copy of the
 RTL. These rows are open:
 
-* ``M014`` (waived): the sequencer may owe one more response word than its
-  buffer holds. The node stops offering shift words while eight are
-  unanswered, which equals the sequencer's own limit, so the extra credit can
-  never be used with the node in front of it, and no bench drives the
-  sequencer without the node. An EQY run at the sequencer alone fails at
-  ``word_ready_o``, as it must with free inputs, and no proof over the node
-  and the core slice together has been made.
 * ``M029`` (waived): the reset value of the staged append flag becomes one.
   The flag is loaded by every LAUNCH write in the same edge that starts the
   launch, and the launch unit reads it only during a launch, so its reset
