@@ -11,6 +11,7 @@ module tb_seq;
   localparam int unsigned ErrorPrints = 20;
   localparam int unsigned ResetCycles = 5;
   localparam int unsigned TailCycles = 16;
+  localparam int unsigned ChainsPerBit = NumChains / CompactW;
 
   logic clk;
   logic rst_n;
@@ -274,9 +275,8 @@ module tb_seq;
   int unsigned full_waits;
   int unsigned max_owed;
   int unsigned fail_sets;
-  int unsigned modes_seen;
   int unsigned settle_zero_shifts;
-  int unsigned unknown_bits;
+  int unsigned unknown_words;
   int unsigned resets;
   int unsigned resets_owed;
   int unsigned resets_capture;
@@ -402,7 +402,7 @@ module tb_seq;
     marker = segments_left == 0 || rng.percent(marker_percent);
 
     count = 0;
-    for (int unsigned p = 0; count < total; p++) begin
+    while (count < total) begin
       for (int unsigned w = 0; w < length && count < total; w++) begin
         item = '0;
         item.mode = mode;
@@ -434,7 +434,6 @@ module tb_seq;
     last_was_marker = marker;
     last_mode = mode;
     last_reload = reload;
-    modes_seen |= (mode == ModeCompare) ? 2 : 1;
   endfunction
 
   // word kind as the pattern count gives it
@@ -538,10 +537,10 @@ module tb_seq;
         model_chain[i] = {model_chain[i][ChainLen-2:0], step.inputs[i]};
       end
       for (int k = 0; k < CompactW; k++) begin
-        compacted[k] = ^(tails[32*k+:32] & active_mask[32*k+:32]);
-        care[k] = &active_known[32*k+:32];
+        compacted[k] = ^(tails[ChainsPerBit*k+:ChainsPerBit] & active_mask[ChainsPerBit*k+:ChainsPerBit]);
+        care[k] = &active_known[ChainsPerBit*k+:ChainsPerBit];
       end
-      if (care != '1) unknown_bits++;
+      if (care != '1) unknown_words++;
       entry.data[CompactW-1:0] = compacted;
       entry.care[CompactW-1:0] &= care;
       if (item.mode == ModeCompare) begin
@@ -566,7 +565,10 @@ module tb_seq;
     bit answer;
 
     answer = capture_done || capture_err;
-    if (trace && answer) $display("cycle %0d capture answer done %b stray %b pending %b", cycle, capture_done, occ_stray, capture_pending);
+    if (trace && answer) begin
+      $display("cycle %0d capture answer done %b stray %b pending %b", cycle, capture_done, occ_stray,
+               capture_pending);
+    end
     if (answer) begin
       if (capture_pending) begin
         if (capture_done) begin
@@ -607,8 +609,8 @@ module tb_seq;
     answer_before = answer;
   endfunction
 
-  // bus reset: the node stand-in and the tile controller stand-in are reset
-  // with the sequencer, and the tile keeps its chains
+  // bus reset: the node stand-in is reset with the sequencer, while the tile
+  // and its controller run on
   function automatic void reset_step();
     if (trace) $display("cycle %0d in reset, sync %b", cycle, rst_sync_n);
     if (scan_en || shift || resp_valid) report("scan enable, shift or response valid high in reset");
@@ -988,7 +990,7 @@ module tb_seq;
     $display("seq: %0d bus resets, %0d with responses owed, %0d with a capture waiting", resets, resets_owed,
              resets_capture);
     $display("seq: most responses owed %0d, %0d fail sets, %0d shifts at settle 0, %0d words with unknown mask bits",
-             max_owed, fail_sets, settle_zero_shifts, unknown_bits);
+             max_owed, fail_sets, settle_zero_shifts, unknown_words);
     if (errors != 0) begin
       $display("TEST %s FAIL %s", test_name, first_error);
       $error("test failed");
