@@ -86,7 +86,8 @@ Stand-ins
        ``scan_en_o`` and ``shift_o`` high shifts every chain, and the tails
        drive ``scan_out_i``. A done answer applies the capture function
        twice, a rotate by one position XOR a random key per chain XOR bit 0
-       of the next chain.
+       of the next chain. An answer left over from a reset that comes with a
+       shift is dropped.
    * - tile controller
      - answers every capture request after 1 to ``capture_max`` cycles with a
        one-cycle done or, in ``error_percent`` of the requests, error pulse
@@ -99,9 +100,9 @@ Stand-ins
        can arrive after the request has gone.
 
 All random values come from a splitmix64 generator seeded from ``+seed`` or,
-without it, from the simulator's seed. ``settle_i`` is drawn from 0 to
-``settle_max`` at the start and changed only after an end marker, once every
-response has been taken and no capture is owed.
+without it, from the simulator's seed. ``settle_i`` is drawn from 0 to 5 at
+the start and drawn again only after an end marker, once every response has
+been taken and no capture is owed.
 
 Reference model
 ---------------
@@ -239,7 +240,7 @@ The core rows of the mutant table were run against this bench with
    :header-rows: 1
 
    * - Row
-     - ``credit``, ``random``, ``capture_error``
+     - ``credit``, ``random``, ``capture_error``, ``reset``
      - ``full_rate``
    * - ``M011``
      - killed, wrong fail flag
