@@ -31,6 +31,7 @@ module tb_seq;
   logic [SettleW-1:0] settle;
   logic [NumChains-1:0] scan_in;
   logic [NumChains-1:0] scan_out;
+  logic scan_allow;
   logic scan_en;
   logic shift;
   logic capture_req;
@@ -77,7 +78,7 @@ module tb_seq;
     .lbist_i        (1'b0),
     .lbist_compact_i(1'b0),
     .lbist_final_i  (1'b0),
-    .scan_allow_i   (1'b1),
+    .scan_allow_i   (scan_allow),
     .capture_done_i (capture_done),
     .capture_err_i  (capture_err),
     .abort_i        (1'b0),
@@ -211,6 +212,8 @@ module tb_seq;
   int unsigned reset_gap_max;
   int unsigned reset_edges_min;
   int unsigned reset_edges_max;
+  int unsigned drop_shift_percent;
+  int unsigned drop_capture_percent;
   bit trace;
 
   // pass requirements
@@ -219,6 +222,8 @@ module tb_seq;
   int unsigned min_full_waits;
   int unsigned min_responses;
   int unsigned min_resets;
+  int unsigned min_drops_lost;
+  int unsigned min_drops_harmless;
 
   // driver and stand-in state
   core_word_t word_queue[$];
@@ -229,6 +234,10 @@ module tb_seq;
   bit settle_pending;
   bit in_reset;
   bit occ_stray;
+  bit drop_lossy;
+  bit lost_now;
+  longint lost_edge;
+  int unsigned pattern_masks;
   bit request_before;
   bit answer_before;
   prng reset_rng;
@@ -280,6 +289,8 @@ module tb_seq;
   int unsigned resets;
   int unsigned resets_owed;
   int unsigned resets_capture;
+  int unsigned drops_lost;
+  int unsigned drops_harmless;
 
   function automatic void report(string text);
     errors++;
@@ -319,6 +330,10 @@ module tb_seq;
     reset_edges_min = 2;
     reset_edges_max = 5;
     min_resets = 0;
+    drop_shift_percent = 0;
+    drop_capture_percent = 0;
+    min_drops_lost = 0;
+    min_drops_harmless = 0;
     case (name)
       "random": ;
       "credit": begin
@@ -356,6 +371,14 @@ module tb_seq;
         reset_edges_min = 1;
         reset_edges_max = 1;
         min_resets = 3;
+      end
+      "scan_allow": begin
+        segments = 24;
+        drop_shift_percent = 1;
+        drop_capture_percent = 50;
+        min_captures = 3;
+        min_drops_lost = 3;
+        min_drops_harmless = 5;
       end
       "capture_error": begin
         segments = 16;
@@ -493,6 +516,7 @@ module tb_seq;
     masks = pattern_mask_words(item.mode, item.mask_reload);
     width = word_width(item.mode);
     position = (index + 1) % (masks + InitWords + ShiftWords);
+    pattern_masks = masks;
 
     entry.data = '0;
     entry.care = (item.mode == ModeCompare) ? '1 : ShiftWordW'((1 << StreamWordBits) - 1);
@@ -534,7 +558,7 @@ module tb_seq;
       for (int i = 0; i < NumChains; i++) begin
         tails[i] = model_chain[i][ChainLen-1];
         step.tails[i] = tails[i];
-        model_chain[i] = {model_chain[i][ChainLen-2:0], step.inputs[i]};
+        if (!lost_now) model_chain[i] = {model_chain[i][ChainLen-2:0], step.inputs[i]};
       end
       for (int k = 0; k < CompactW; k++) begin
         compacted[k] = ^(tails[ChainsPerBit*k+:ChainsPerBit] & active_mask[ChainsPerBit*k+:ChainsPerBit]);
@@ -550,8 +574,8 @@ module tb_seq;
         if ((mismatch & care) != '0) mismatch_edges.push_back(taken_at);
         else if ((~care & ~item.data[23:16]) != '0) maybe_edges.push_back(taken_at);
       end
-      shift_queue.push_back(step);
-      if (index == masks + InitWords + ShiftWords - 1) begin
+      if (!lost_now) shift_queue.push_back(step);
+      if (!lost_now && index == masks + InitWords + ShiftWords - 1) begin
         capture_pending = 1'b1;
         last_shift = taken_at + 1;
       end
@@ -665,9 +689,12 @@ module tb_seq;
     bit fail_set;
     bit fail_maybe;
     int unsigned owed;
+    bit next_offer;
+    core_word_t next_word;
     response_t head;
 
     in_reset = 1'b0;
+    lost_now = !scan_allow && drop_lossy;
     word_taken = word_valid && word_ready;
     owed = expect_queue.size();
     if (trace) begin
@@ -753,7 +780,9 @@ module tb_seq;
     if (quiet && cycle >= quiet_from && (scan_en || shift || capture_req)) begin
       report("scan enable, shift or capture request outside a test or in the error state");
     end
-    if (scan_active !== scan_en) report("scan active differs from scan enable with scan allow high");
+    if (scan_active !== scan_en && cycle != lost_edge + 1) begin
+      report("scan active differs from scan enable outside the cycle after scan allow was lost");
+    end
     if (rise_due == cycle && !scan_en) report("scan enable not up in the cycle after the first word of a test");
     if (done_check == cycle && (!scan_en || capture_req)) begin
       report("scan enable not up or capture request not down in the cycle after capture done");
@@ -789,6 +818,18 @@ module tb_seq;
       pulse_chains(model_chain);
     end
     if (word_taken) model_take(word, cycle);
+
+    // scan allow low while scan enable is wanted ends the test on this edge
+    if (lost_now) begin
+      in_error = 1'b1;
+      error_edge = cycle;
+      lost_edge = cycle;
+      if (!quiet) quiet_from = cycle + 1;
+      quiet = 1'b1;
+      drops_lost++;
+    end else if (!scan_allow) begin
+      drops_harmless++;
+    end
     if (expect_queue.size() > QueueEntries) begin
       report($sformatf("%0d response words owed, the queue holds %0d", expect_queue.size(), QueueEntries));
     end
@@ -797,7 +838,9 @@ module tb_seq;
     tile_step();
 
     // node stand-in: words
-    if (!word_valid || word_ready) begin
+    next_offer = word_valid && !word_ready;
+    next_word = word;
+    if (!next_offer) begin
       if (word_queue.size() == 0 && segments_left != 0) begin
         if (last_was_marker && !settle_pending) settle_pending = rng.percent(settle_change_percent);
         if (!settle_pending) begin
@@ -808,13 +851,22 @@ module tb_seq;
         end
       end
       if (word_queue.size() != 0 && rng.percent(valid_percent) && !settle_pending) begin
-        word <= word_queue.pop_front();
-        word_offer <= 1'b1;
+        next_word = word_queue.pop_front();
+        next_offer = 1'b1;
       end else begin
-        word <= $bits(core_word_t)'(rng.next());
-        word_offer <= 1'b0;
+        next_word = $bits(core_word_t)'(rng.next());
       end
+      word <= next_word;
+      word_offer <= next_offer;
     end
+
+    // tile controller stand-in: scan allow drops, in the middle of a
+    // pattern's shift words or inside a capture window before the answer
+    drop_lossy = !quiet && !in_error && !capture_pending && !fresh
+        && position > pattern_masks + InitWords && !(next_offer && (next_word.last || next_word.restart))
+        && rng.percent(drop_shift_percent);
+    scan_allow <= !(drop_lossy || (capture_pending && occ_busy && occ_due > cycle + 1
+                                   && rng.percent(drop_capture_percent)));
 
     // node stand-in: responses
     if (stall_left != 0) begin
@@ -897,6 +949,10 @@ module tb_seq;
       report($sformatf("a word waited at %0d owed responses in %0d cycles, %0d wanted", QueueEntries,
                        full_waits, min_full_waits));
     end
+    if (errors == 0 && (drops_lost < min_drops_lost || drops_harmless < min_drops_harmless)) begin
+      report($sformatf("scan allow lost %0d times in a shift and %0d times in a capture window, %0d and %0d wanted",
+                       drops_lost, drops_harmless, min_drops_lost, min_drops_harmless));
+    end
     if (errors == 0 && resets < min_resets) begin
       report($sformatf("only %0d bus resets, %0d wanted", resets, min_resets));
     end
@@ -954,12 +1010,17 @@ module tb_seq;
     occ_busy = 1'b0;
     in_reset = 1'b0;
     occ_stray = 1'b0;
+    drop_lossy = 1'b0;
+    lost_now = 1'b0;
+    lost_edge = -2;
+    pattern_masks = 0;
     request_before = 1'b0;
     answer_before = 1'b0;
     tail_left = TailCycles;
 
     rst_n = 1'b0;
     rst_sync_n = 1'b0;
+    scan_allow = 1'b1;
     word = '0;
     word_offer = 1'b0;
     resp_ready = 1'b0;
@@ -989,6 +1050,8 @@ module tb_seq;
              capture_errors, error_words, full_waits);
     $display("seq: %0d bus resets, %0d with responses owed, %0d with a capture waiting", resets, resets_owed,
              resets_capture);
+    $display("seq: scan allow lost %0d times in a shift and %0d times in a capture window", drops_lost,
+             drops_harmless);
     $display("seq: most responses owed %0d, %0d fail sets, %0d shifts at settle 0, %0d words with unknown mask bits",
              max_owed, fail_sets, settle_zero_shifts, unknown_words);
     if (errors != 0) begin
