@@ -56,7 +56,7 @@ Structure
    * - ``fail_clear_i``, ``fail_o`` (compactor)
      - random clear pulses, and the model's sticky flag
    * - ``scan_allow_i``
-     - high
+     - tile controller stand-in
    * - LBIST inputs, ``abort_i``, ``mask_load_i``, ``fail_set_i``,
        ``load_i``
      - low
@@ -90,7 +90,11 @@ Stand-ins
        shift is dropped.
    * - tile controller
      - answers every capture request after 1 to ``capture_max`` cycles with a
-       one-cycle done or, in ``error_percent`` of the requests, error pulse
+       one-cycle done or, in ``error_percent`` of the requests, error pulse.
+       Scan allow is high, except in ``scan_allow``, where it drops for
+       single cycles between two shift words of a pattern (never in a cycle
+       that offers an end marker or a restart), and inside capture windows
+       before the cycle of the answer.
    * - bus reset
      - ``rst_ni`` falls between two edges or right after one and rises right
        after an edge. ``rst_sync_ni`` falls on one of the edges in reset and
@@ -125,6 +129,10 @@ The model takes each word in the cycle the sequencer accepts it.
   capture is owed. A done answer applies the tile's capture function to the
   model's chains, and an error answer starts the error state, in which every
   word answers zero and nothing shifts until an end marker.
+* Scan allow low between two shift words of a pattern starts the error state
+  on the edge that ends that cycle. A shift word taken in that cycle is
+  answered from the tails as they are, and neither the model's chains nor the
+  tile's shift. A drop inside a capture window changes nothing.
 * A bus reset empties the model's queues, clears the ring, the error state and
   the fail flag, and sets both masks to all ones. The model then takes its
   chains from the tile, which a shift in flight may or may not have moved.
@@ -162,7 +170,8 @@ Checks
      - ``shift_o`` only with ``scan_en_o``, after at least ``max(S, 1)``
        cycles of scan enable and never with the capture request.
        ``scan_en_o`` is high in the cycle after the first word of a test, and
-       ``scan_active_o`` equals ``scan_en_o``.
+       ``scan_active_o`` equals ``scan_en_o`` except in the cycle after scan
+       allow was lost.
    * - capture
      - with the last shift in cycle ``T``, scan enable low from ``T + 1`` and
        the capture request up in exactly cycle ``T + S + 1``. After done in
@@ -218,6 +227,10 @@ responses owed.
      - 16 segments, 40 % capture errors, mask reload in about 90 % of the
        segments
      - 2 captures, 3 capture errors
+   * - ``scan_allow``
+     - as ``random`` with 24 segments, scan allow dropped in 1 % of the cycles
+       between shift words and in 50 % of the cycles of a capture window
+     - 3 captures, 3 drops between shift words, 5 in capture windows
    * - ``reset``
      - as ``random`` with 10 % capture errors and 24 segments, and bus resets
        of 2 to 5 edges every 50 to 700 cycles, some timed to a capture request
@@ -240,7 +253,7 @@ The core rows of the mutant table were run against this bench with
    :header-rows: 1
 
    * - Row
-     - ``credit``, ``random``, ``capture_error``, ``reset``
+     - ``credit``, ``random``, ``capture_error``, ``reset``, ``scan_allow``
      - ``full_rate``
    * - ``M011``
      - killed, wrong fail flag
@@ -278,9 +291,11 @@ Every command runs from the repository root. The simulator compiles
 Limits
 ------
 
-* LBIST words, a drop of ``scan_allow_i`` (Scan held off) and ``abort_i`` (Loss
-  of the permit) are not driven, and ``scan_lost_o``, ``idle_o`` and the
-  compactor's result outputs toward the MISR and the log are not checked.
+* LBIST words and ``abort_i`` (Loss of the permit) are not driven, and
+  ``scan_lost_o``, ``idle_o`` and the compactor's result outputs toward the
+  MISR and the log are not checked. Scan allow is dropped only where the
+  model can tell whether scan enable is wanted, so not in Idle, Rise, Fall or
+  the error state, and not in the cycle of a capture answer.
 * The specification has no port table for the sequencer, the decompressor or
   the compactor. The connections above follow the Core slice description, and
   the bench did not compare them with the core slice's own.

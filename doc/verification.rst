@@ -717,6 +717,11 @@ it has them.
    * - ``seq_capture_error``
      - capture errors in 40 % of the requests
      - Capture error: zero answers, no scan activity until an end marker
+   * - ``seq_scan_allow``
+     - scan allow dropped for one cycle between shift words, and inside
+       capture windows before the answer
+     - Scan held off: the error state on the next edge, zero answers, and a
+       harmless drop in a capture window
    * - ``seq_reset``, ``seq_reset_short``
      - bus resets of 2 to 5 edges, and of one edge, during scan, with
        responses owed and with a capture request up
