@@ -103,6 +103,12 @@ RTL. These rows are open:
 Other weaknesses
 ----------------
 
+* The sequencer testbench connects ``cpn_seq``, ``cpn_decomp`` and
+  ``cpn_compactor`` as the Core slice description implies, with a queue depth
+  of 8, because the specification gives no port table for them. Both modules
+  default ``RespDepth`` to 5. Its results hold for the core slice only as far
+  as the slice connects them the same way, which the bench does not check.
+
 * A header error in any packet, a DATA packet included, retires the stream's
   active layout when the search ends, so the tester must send a CONFIG packet
   with a new epoch before its next DATA packet. The epoch model needs the

@@ -54,7 +54,7 @@ Structure
    * - ``capture_req_o``, ``capture_done_i``, ``capture_err_i``
      - tile controller stand-in
    * - ``fail_clear_i``, ``fail_o`` (compactor)
-     - random clear pulses, and the model's sticky flag
+     - random clear pulses, and a comparison with the model's sticky flag
    * - ``scan_allow_i``
      - tile controller stand-in
    * - LBIST inputs, ``abort_i``, ``mask_load_i``, ``fail_set_i``,

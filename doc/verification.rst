@@ -727,7 +727,8 @@ it has them.
        responses owed and with a capture request up
      - Bus-domain reset
 
-Each runs in the simulator and, with the prefix ``vl_``, in Verilator.
+Each runs in the simulator, and each but ``seq_random_s2`` and
+``seq_random_s3`` also in Verilator, with the prefix ``vl_``.
 
 Running
 -------
