@@ -22,6 +22,12 @@ package cpn_tb_pkg;
     bit          occ_dead;
     bit          xheavy;
     bit          iso_hold;
+    bit          drain_hold;
+    bit          drain_drop;
+    bit          reset_hold;
+    bit          reset_drop;
+    bit          occ_hold;
+    bit          occ_drop;
   } tile_knobs_t;
 
   typedef struct {
@@ -107,6 +113,9 @@ package cpn_tb_pkg;
   bit fault_verdict_force = 1'b0;
   bit verdict_apply_known = 1'b0;
 
+  // tile reset acknowledge as the tile drives it, which the test interface does not carry
+  bit tile_rst_ack_now[MaxCores];
+
   // tile activity seen by the tile models
   longint tile_shifts[MaxCores];
   int unsigned tile_captures[MaxCores];
@@ -125,6 +134,12 @@ package cpn_tb_pkg;
       tile_knobs[c].occ_dead = 1'b0;
       tile_knobs[c].xheavy = 1'b0;
       tile_knobs[c].iso_hold = 1'b0;
+      tile_knobs[c].drain_hold = 1'b0;
+      tile_knobs[c].drain_drop = 1'b0;
+      tile_knobs[c].reset_hold = 1'b0;
+      tile_knobs[c].reset_drop = 1'b0;
+      tile_knobs[c].occ_hold = 1'b0;
+      tile_knobs[c].occ_drop = 1'b0;
     end
   endfunction
 

@@ -931,6 +931,7 @@ package tb_test_pkg;
 
     `include "tb_epoch_tests.svh"
     `include "tb_tile_fault_tests.svh"
+    `include "tb_tile_state_tests.svh"
 
     task run_test();
       case (test_name)
@@ -991,6 +992,12 @@ package tb_test_pkg;
         "sweep_tile_ctl_reset_capture": test_capture_reset_sweep(1'b1);
         "iso_ack_drop_shift": test_iso_ack_drop_shift();
         "iso_ack_stuck_join": test_iso_ack_stuck_join();
+        "sweep_bus_reset_steps": test_reset_step_sweep(1'b0);
+        "sweep_tile_ctl_reset_steps": test_reset_step_sweep(1'b1);
+        "drain_ack_stuck_join": test_drain_ack_stuck_join();
+        "drain_ack_lost_permit": test_drain_ack_lost_permit();
+        "tile_rst_ack_stray": test_tile_rst_ack_stray();
+        "occ_ack_stray": test_occ_ack_stray();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();

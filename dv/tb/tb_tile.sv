@@ -78,11 +78,15 @@ module tb_tile
     .next_o (next_heavy)
   );
 
-  assign occ_ack_o = (occ_state == OccDone) || (occ_state == OccRelease);
-  assign drain_ack_o = ack[0];
-  // a test may hold the isolation acknowledge high, as a slow power controller would
+  // A test may hold an acknowledge high or pull it low for as long as it likes, as a slow,
+  // stuck or faulty far side would. The handshake behind it runs on unchanged.
+  assign occ_ack_o = ((occ_state == OccDone) || (occ_state == OccRelease) ||
+                      tile_knobs[Core].occ_hold) && !tile_knobs[Core].occ_drop;
+  assign drain_ack_o = (ack[0] || tile_knobs[Core].drain_hold) && !tile_knobs[Core].drain_drop;
   assign iso_ack_o = (ack[1] || tile_knobs[Core].iso_hold) && !iso_ack_drop[Core];
-  assign tile_rst_ack_o = ack[2];
+  assign tile_rst_ack_o = (ack[2] || tile_knobs[Core].reset_hold) && !tile_knobs[Core].reset_drop;
+
+  always @(tile_rst_ack_o) tile_rst_ack_now[Core] = tile_rst_ack_o;
 
   // own clocks with a random phase
   initial begin
