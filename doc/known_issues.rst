@@ -44,33 +44,6 @@ stimulus they name is not yet tested:
   on a byte boundary). The random-layout test drew one with seed 1 before the
   error-injection change to that test, and seeds 1 to 11 do not now. Fields
   over two and three bus words at 8-bit width are hit.
-* ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
-  for its drain acknowledge.
-* ``cg_reset_tile.reset_state.tile_ctl_x_drain``: no tile-control reset while
-  a tile waits for its drain acknowledge.
-* ``cg_reset_tile.cp_state.drain``: no reset of either domain while a tile
-  waits for its drain acknowledge.
-* ``cg_reset_tile.reset_state.bus_x_isolate``: no bus reset while a tile waits
-  for its isolation acknowledge.
-* ``cg_reset_tile.reset_state.tile_ctl_x_isolate``: no tile-control reset
-  while a tile waits for its isolation acknowledge.
-* ``cg_reset_tile.cp_state.isolate``: no reset of either domain while a tile
-  waits for its isolation acknowledge.
-* ``cg_reset_tile.reset_state.bus_x_tile_reset``: no bus reset during a tile
-  reset handshake.
-* ``cg_reset_tile.reset_state.tile_ctl_x_tile_reset``: no tile-control reset
-  during a tile reset handshake.
-* ``cg_reset_tile.cp_state.tile_reset``: no reset of either domain during a
-  tile reset handshake.
-* ``cg_reset_tile.reset_state.bus_x_release_isolation``: no bus reset while
-  the isolation is released (a tile-control reset there is tested).
-* ``cg_reset_tile.reset_state.bus_x_release_drain``: no bus reset while the
-  drain is released after a test.
-* ``cg_reset_tile.reset_state.tile_ctl_x_release_drain``: no tile-control
-  reset while the drain is released after a test.
-* ``cg_reset_tile.cp_state.release_drain``: no reset of either domain while
-  the drain is released after a test.
-
 Mutants
 -------
 
@@ -127,13 +100,30 @@ Other weaknesses
   simulated. In them the testbench's verdict fault (used by one reset test)
   fails at once, and the bound cross-domain edge checks of ``dv/checks/``
   find no target in the netlist and do not run.
-* A drain acknowledge stuck high at a test request, a drain acknowledge lost
-  under the permit and a stray tile reset or OCC acknowledge have no
-  top-level test, because the testbench's tile model cannot hold those
-  acknowledges. The isolation acknowledge cases are tested
-  (``iso_ack_stuck_join``, ``iso_ack_drop_shift``), and the refusal bound is
-  proved for every acknowledge with timeouts of 2 cycles
+* A bus reset in the drain or isolation wait of a join is tested only with the
+  acknowledge returning well before its timeout. Tile control (Timeouts and
+  errors) does not say whether a drain or isolation timeout that expires after
+  the test request has fallen, before the permit, is the refused event or the
+  restore timeout event, so no expected status could be written.
+* The reset sweeps hold no acknowledge past the drain timeout, to keep them
+  short. A drain acknowledge held past its timeout is tested in the restore
+  (``drain_ack_lost_permit``) and at a join (``late_acks``,
+  ``drain_ack_stuck_join``), but not after a reset.
+* In the reset sweeps core 0 takes part alone, so each reset meets the other
+  tile idle. In a trial with both cores in the test, a tile-control reset at
+  the start of core 0's tile reset met core 1's last capture still waiting
+  (its OCC request up), which ends core 1's test with a capture error and the
+  fail flag. That outcome depends on timing the sweep does not control, so it
+  is not checked there.
+* The refusal of a join behind a stuck acknowledge is checked at the top level
+  only to lie between 200 cycles before and 100 cycles after the timeout,
+  because ``CORE_STATUS`` is read through the APB port. The bound of
+  ``T + 4`` cycles is proved for every acknowledge with timeouts of 2 cycles
   (``cpn_tile_ctl_answer``).
+* The tile model keeps its chains through a tile-control reset, although that
+  reset is asserted only together with the tiles' own resets. The tests
+  therefore check a test served again after a tile-control reset against the
+  chains the tile held before it.
 * Lost and stray acknowledges outside the restore set ``RESTORE_TIMEOUT``,
   because the status register has no bit of its own for them, so software
   cannot tell them from a timeout of the restore sequence.

@@ -120,9 +120,11 @@ of X sources. The initial chain state is random.
 
 The tile model reports each capture (chain state before and after), tile reset
 and bus reset to the reference model, tagged with the number of shifts the tile
-has made. A test can pull a tile's isolation
-acknowledge low while the power controller model keeps the tile isolated. The
-tile model fails the test when a tile that is not isolated sees
+has made. A test can hold any of the four acknowledges (drain, isolation,
+tile reset, OCC) high at the port, or pull it low, for as long as it chooses,
+while the model behind the port runs its handshake on unchanged, so a held-low
+isolation acknowledge leaves the tile isolated and a held-high one does not
+keep it isolated. The tile model fails the test when a tile that is not isolated sees
 ``scan_en_o``, ``shift_o`` or ``occ_req_o``, when a capture pulse meets scan
 enable high, when isolation is released with scan enable high, and when a tile
 reset arrives at a tile that is not isolated.
@@ -555,6 +557,62 @@ egress never stalled.
        verdict's encoding is taken from the name of the value seen on an
        applying header.
      - epoch protocol, node disagreement
+   * - ``sweep_bus_reset_steps``, ``sweep_tile_ctl_reset_steps``
+     - one reset alone while core 0 is held in a step of its tile controller
+       by its tile model (drain or isolation acknowledge held low at a join,
+       tile reset acknowledge held low under the request or held high after
+       it, isolation or drain acknowledge held high in the release), at three
+       offsets per step from the first cycles of the step to 80 cycles into
+       it. After a bus reset the raised requests stay up until their
+       acknowledges and are released in order, with no isolation after a cut
+       drain and no tile reset after a cut join, and a restore goes on with
+       exactly one tile reset. After a tile-control reset every request is
+       down by the fourth edge, no request rises before every acknowledge of
+       the tile has been low, no tile reset is asked for, and a cut join is
+       served again and checked bit for bit. Each round reads ``CORE_STATUS``
+       bits 3:0 and the permit and compares the registers with the model, and
+       its successor's test must pass. Acknowledges held past the isolation
+       or tile reset timeout end the sweep and must set ``RESTORE_TIMEOUT``
+       (or refuse a join served again), and a test on both tiles ends it. The
+       order of every release is checked throughout.
+     - tile control (Resets, Test sequence, Timeouts and errors), reset of
+       one domain alone, cover points ``cg_reset_tile``
+   * - ``drain_ack_stuck_join``
+     - the last core's drain acknowledge rises in Idle and stays up. A join
+       asked for before the drain timeout waits, and ``CORE_STATUS`` reads no
+       refusal 200 cycles before the timeout and ``REFUSED`` with
+       ``RESTORE_TIMEOUT`` 100 cycles after it. The drain is never requested.
+       After the fall a join is granted. A second stuck acknowledge falls
+       before its timeout, and the join waiting on it is granted and checked
+       with no status bit.
+     - tile control (Timeouts and errors), stuck acknowledge at a test
+       request
+   * - ``drain_ack_lost_permit``
+     - core 0's drain acknowledge falls under the permit for 40 to 120 cycles
+       while it shifts, and the test goes on with no status bit. In the next
+       test it falls in the first pattern and stays low past the drain
+       timeout. The test goes on to its end, the restore resets the tile and
+       releases the isolation, the drain request is held until the
+       acknowledge returns, and ``RESTORE_TIMEOUT`` is set. Every bit of both
+       tests and of a third test is checked.
+     - tile control (Test sequence, Timeouts and errors), lost acknowledge
+   * - ``tile_rst_ack_stray``
+     - a tile reset acknowledge with no request: in Idle past the tile reset
+       timeout (``RESTORE_TIMEOUT`` set, not before the timeout, and a join
+       then refused with no drain, isolation or tile reset request), under
+       the permit for 40 to 100 cycles (no status bit), and under the permit
+       from the third pattern past the timeout into the restore (the test goes
+       on, ``RESTORE_TIMEOUT`` is set, the isolation is kept and the tile
+       reset is asked for only after the acknowledge falls, exactly once).
+     - tile control (Timeouts and errors), stray acknowledge
+   * - ``occ_ack_stray``
+     - an OCC acknowledge with no request: in Idle past the OCC timeout
+       (``OCC_TIMEOUT`` alone, not before the timeout, and a join then
+       refused), in Idle for 120 to 200 cycles with a join waiting (no drain
+       request while it is high, then granted), and under the permit in the
+       shift words of a pattern for 60 to 200 cycles (no OCC request while it
+       is high, every capture made and checked, no status bit).
+     - tile control (Captures, Timeouts and errors), stray acknowledge
 
 Throughput and reconfiguration tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
