@@ -563,18 +563,22 @@ egress never stalled.
        tile reset acknowledge held low under the request or held high after
        it, isolation or drain acknowledge held high in the release), at three
        offsets per step from the first cycles of the step to 80 cycles into
-       it. After a bus reset the raised requests stay up until their
-       acknowledges and are released in order, with no isolation after a cut
-       drain and no tile reset after a cut join, and a restore goes on with
-       exactly one tile reset. After a tile-control reset every request is
-       down by the fourth edge, no request rises before every acknowledge of
-       the tile has been low, no tile reset is asked for, and a cut join is
-       served again and checked bit for bit. Each round reads ``CORE_STATUS``
-       bits 3:0 and the permit and compares the registers with the model, and
-       its successor's test must pass. Acknowledges held past the isolation
-       or tile reset timeout end the sweep and must set ``RESTORE_TIMEOUT``
-       (or refuse a join served again), and a test on both tiles ends it. The
-       order of every release is checked throughout.
+       it. A new test of core 0 is asked for right after the reset, while
+       the step is still held. After a bus reset the raised requests stay up
+       until their acknowledges and are released in order, with no isolation
+       after a cut drain and no tile reset after a cut join, a restore goes on
+       with exactly one tile reset, and the new test starts only once the
+       tile is idle. After a tile-control reset every request is down by the
+       fourth edge, no request rises before every acknowledge of the tile has
+       been low, no tile reset is asked for, and a cut join is served again.
+       Every test that runs is checked bit for bit and counted in tile resets
+       and captures. Each round reads ``CORE_STATUS`` bits 3:0 and the permit
+       and compares the registers with the model. Acknowledges held past the
+       isolation or tile reset timeout must set ``RESTORE_TIMEOUT`` and get
+       the waiting test refused (a join served again after a tile-control
+       reset is refused by its own isolation timeout), and a test on both
+       tiles ends the sweep. The order of every release is checked
+       throughout.
      - tile control (Resets, Test sequence, Timeouts and errors), reset of
        one domain alone, cover points ``cg_reset_tile``
    * - ``drain_ack_stuck_join``

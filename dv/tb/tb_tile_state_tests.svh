@@ -20,7 +20,7 @@
 
     bit [3:0] epoch_next = 4'd1;
     bit order_watch_on = 1'b0;
-    bit cut_watch_on = 1'b0;
+    bit idle_seen = 1'b0;
 
     // consecutive layouts never share an epoch
     function bit [3:0] take_epoch();
@@ -183,21 +183,45 @@
       end
     endtask
 
-    // no scan activity, isolation or tile reset on a tile whose join was cut
-    task watch_cut_join(int unsigned core, tile_step_e step);
-      while (cut_watch_on) begin
+    // From a bus reset until the tile is idle again, nothing starts: no scan activity, no
+    // isolation or tile reset after a cut join, and no new isolation after a cut restore.
+    task watch_until_idle(int unsigned core, tile_step_e step);
+      bit iso_before;
+      idle_seen = 1'b0;
+      iso_before = vif.iso_req[core];
+      while (!idle_seen) begin
         @(posedge vif.clk);
-        if (vif.scan_en[core] || vif.shift[core] || vif.occ_req[core] || vif.tile_rst_req[core]) begin
-          check_fail($sformatf("core %0d scan, capture or tile reset after its join was cut by a bus reset",
-                               core));
+        if (!vif.drain_req[core] && !vif.drain_ack[core] && !vif.iso_req[core] && !vif.iso_ack[core] &&
+            !vif.tile_rst_req[core] && !tile_rst_ack_now[core]) begin
+          idle_seen = 1'b1;
           break;
         end
-        if (step == StepDrain && vif.iso_req[core]) begin
-          check_fail($sformatf("core %0d isolation requested after its join was cut in the drain wait",
-                               core));
+        if (vif.scan_en[core] || vif.shift[core] || vif.occ_req[core]) begin
+          check_fail($sformatf("core %0d scan or capture before its tile was idle after a bus reset", core));
           break;
         end
+        if (step <= StepIsolate && vif.tile_rst_req[core]) begin
+          check_fail($sformatf("core %0d tile reset after its join was cut by a bus reset", core));
+          break;
+        end
+        if ((step == StepDrain || !iso_before) && vif.iso_req[core]) begin
+          check_fail($sformatf("core %0d isolation requested again before its tile was idle", core));
+          break;
+        end
+        iso_before = vif.iso_req[core];
       end
+    endtask
+
+    // core 0 alone, one pattern, then a layout without it
+    task send_core0_test();
+      layout_t layout;
+      layout = spread_layout(take_epoch(), ModeStream, 1'b0, 16, 0);
+      for (int c = 1; c < num_cores; c++) layout.field[c].mode = ModeOff;
+      new_streams(layout, 1);
+      send_sync();
+      send_config(layout);
+      send_data(layout, streams, frames_for(layout, num_cores, streams), 4);
+      stop_all(take_epoch());
     endtask
 
     // The tile-control reset stays low until the tile models have seen their requests fall,
@@ -214,9 +238,10 @@
     // Core 0 joins alone while its drain or isolation acknowledge is held low, and the reset
     // comes the given number of cycles into that wait. A bus reset withdraws the test request,
     // so the controller keeps the raised requests up until their acknowledges and releases
-    // them in order, with no isolation after a cut drain and no tile reset. After a
-    // tile-control reset the join is served again from the drain step and the test runs as
-    // usual; with the acknowledge held past its timeout it is refused instead.
+    // them in order, with no isolation after a cut drain and no tile reset. A new test asked
+    // for right after the bus reset waits until the tile is idle. After a tile-control reset
+    // the join is served again from the drain step and the test runs as usual, or with the
+    // acknowledge held past its timeout it is refused.
     task join_round(tile_step_e step, bit tile_ctl, int unsigned offset, bit long_hold);
       layout_t layout;
       int unsigned waited;
@@ -229,7 +254,7 @@
       $display("round: %s", what);
       layout = spread_layout(take_epoch(), ModeStream, 1'b0, 16, 0);
       for (int c = 1; c < num_cores; c++) layout.field[c].mode = ModeOff;
-      new_streams(layout, 2);
+      new_streams(layout, 1);
       resets_before = tile_resets[0];
       captures_before = tile_captures[0];
       refused = tile_ctl && long_hold;
@@ -255,23 +280,25 @@
       place_reset(tile_ctl);
 
       if (!tile_ctl) begin
-        cut_watch_on = 1'b1;
         fork
-          watch_cut_join(0, step);
+          watch_until_idle(0, step);
         join_none
+        send_core0_test();
         wait_cycles(random_range(5, 60));
         require(vif.drain_req[0], $sformatf("%s: drain request dropped before its acknowledge", what));
         if (step == StepIsolate) begin
           require(vif.iso_req[0], $sformatf("%s: isolation request dropped before its acknowledge", what));
         end
         release_knobs(0);
+        wait_egress_idle(100000);
         wait_idle_tile(0, what);
-        cut_watch_on = 1'b0;
-        require(tile_resets[0] == resets_before, $sformatf("%s: the tile was reset", what));
+        require(idle_seen, $sformatf("%s: the next test started before the tile was idle", what));
+        require(tile_resets[0] == resets_before + 1 && tile_captures[0] == captures_before + 1,
+                $sformatf("%s: %0d tile resets and %0d captures, 1 and 1 expected in the next test",
+                          what, tile_resets[0] - resets_before, tile_captures[0] - captures_before));
         wait_register_access();
-        expect_status(0, 4'h0, what);
+        expect_status(0, status_expected(0, 1'b0), what);
         apb_expect(core_reg(0, CoreStatus), 32'h0, 32'h100, $sformatf("%s: GRANTED", what));
-        resync_cores();
       end else begin
         fork
           watch_first_request(0, 3000);
@@ -292,50 +319,48 @@
           require(tile_resets[0] == resets_before && tile_captures[0] == captures_before,
                   $sformatf("%s: the refused tile was reset or captured", what));
         end else begin
-          require(tile_captures[0] == captures_before + 2,
-                  $sformatf("%s: %0d captures in the test served again, 2 expected", what,
+          require(tile_captures[0] == captures_before + 1,
+                  $sformatf("%s: %0d captures in the test served again, 1 expected", what,
                             tile_captures[0] - captures_before));
           require(tile_resets[0] == resets_before + 1,
                   $sformatf("%s: %0d tile resets, 1 expected at the end of the test", what,
                             tile_resets[0] - resets_before));
         end
         expect_status(0, status_expected(0, 1'b0), what);
-        check_registers();
-        clear_status(0);
+        apb_expect(core_reg(0, CoreStatus), 32'h0, 32'h100, $sformatf("%s: GRANTED", what));
       end
       check_registers();
+      clear_status(0);
     endtask
 
     // Core 0 runs a test alone and is held in a step of its restore by its tile reset,
     // isolation or drain acknowledge. For the tile reset, the late phase holds the
     // acknowledge high after the request has fallen, the early one holds it low under the
-    // request. A bus reset leaves the restore running in order, with one tile reset. A
-    // tile-control reset drops every request and asks for no further tile reset. An
-    // acknowledge held past its timeout sets RESTORE_TIMEOUT.
+    // request. The next test is asked for right after the reset, while the step is still held.
+    // A bus reset leaves the restore running in order, with one tile reset, and the next test
+    // waits until the tile is idle. A tile-control reset drops every request and asks for no
+    // further tile reset, and the next test waits until every acknowledge has fallen. An
+    // acknowledge held past its timeout sets RESTORE_TIMEOUT, and the next test, still
+    // waiting then, is refused.
     task restore_round(tile_step_e step, bit tile_ctl, int unsigned offset, bit late_phase,
                        bit long_hold);
-      layout_t layout;
       int unsigned waited;
       int unsigned resets_before;
       int unsigned captures_before;
       int unsigned hold;
       bit reached;
+      bit ack_low;
       string what;
       what = $sformatf("%s reset %0d cycles into the %s%s%s", tile_ctl ? "tile-control" : "bus",
                        offset, step_name(step),
                        step == StepTileReset ? (late_phase ? " (acknowledge high)" : " (request up)") : "",
                        long_hold ? ", held past its timeout" : "");
       $display("round: %s", what);
-      layout = spread_layout(take_epoch(), ModeStream, 1'b0, 16, 0);
-      for (int c = 1; c < num_cores; c++) layout.field[c].mode = ModeOff;
-      new_streams(layout, 2);
       resets_before = tile_resets[0];
       captures_before = tile_captures[0];
-      if (step == StepTileReset && !late_phase) tile_knobs[0].reset_drop = 1'b1;
-      send_sync();
-      send_config(layout);
-      send_data(layout, streams, frames_for(layout, num_cores, streams), 4);
-      stop_all(take_epoch());
+      ack_low = step == StepTileReset && !late_phase;
+      if (ack_low) tile_knobs[0].reset_drop = 1'b1;
+      send_core0_test();
 
       waited = 0;
       while (!vif.iso_ack[0] && waited < 20000) begin
@@ -377,16 +402,23 @@
         fork
           watch_first_request(0, 6000);
         join_none
+      end else begin
+        fork
+          watch_until_idle(0, step);
+        join_none
       end
+      model.refuse_join[0] = long_hold;
+      send_core0_test();
 
       if (!long_hold) hold = random_range(5, 60);
       else if (step == StepReleaseDrain) hold = TileDrainTimeout + 300;
       else hold = TileResetTimeout + 300;
       wait_cycles(hold);
-      if (tile_ctl) begin
+      if (tile_ctl && !ack_low) begin
         require(!vif.drain_req[0] && !vif.iso_req[0] && !vif.tile_rst_req[0],
-                $sformatf("%s: a request is up after the reset", what));
-      end else begin
+                $sformatf("%s: a request is up while an acknowledge is still held high", what));
+      end
+      if (!tile_ctl) begin
         case (step)
           StepTileReset: begin
             require(vif.iso_req[0] && vif.drain_req[0],
@@ -405,24 +437,28 @@
         endcase
       end
       release_knobs(0);
-      for (int c = 0; c < num_cores; c++) wait_idle_tile(c, what);
+      wait_egress_idle(100000);
+      wait_idle_tile(0, what);
+      wait_cycles(2);
+      if (!tile_ctl) require(idle_seen, $sformatf("%s: the next test started before the tile was idle", what));
 
-      if (tile_ctl && step == StepTileReset && !late_phase) begin
-        require(tile_resets[0] <= resets_before + 1, $sformatf("%s: more than one tile reset", what));
+      // one tile reset for each test that ran, and none asked for by a tile-control reset
+      if (long_hold) require(model.core[0].refused, $sformatf("%s: the next test was not refused", what));
+      if (tile_ctl && ack_low) begin
+        require(tile_resets[0] >= resets_before + 1 && tile_resets[0] <= resets_before + 2,
+                $sformatf("%s: %0d tile resets, 1 or 2 expected", what, tile_resets[0] - resets_before));
       end else begin
-        require(tile_resets[0] == resets_before + 1,
-                $sformatf("%s: %0d tile resets in the restore, 1 expected", what,
-                          tile_resets[0] - resets_before));
+        require(tile_resets[0] == resets_before + (long_hold ? 1 : 2),
+                $sformatf("%s: %0d tile resets in the two tests, %0d expected", what,
+                          tile_resets[0] - resets_before, long_hold ? 1 : 2));
       end
-      require(tile_captures[0] == captures_before + 2,
-              $sformatf("%s: core 0 made %0d captures, 2 expected", what,
-                        tile_captures[0] - captures_before));
-      if (tile_ctl) wait_egress_idle(100000);
+      require(tile_captures[0] == captures_before + (long_hold ? 1 : 2),
+              $sformatf("%s: core 0 made %0d captures in the two tests, %0d expected", what,
+                        tile_captures[0] - captures_before, long_hold ? 1 : 2));
       wait_register_access();
       expect_status(0, status_expected(0, long_hold), what);
       apb_expect(core_reg(0, CoreStatus), 32'h0, 32'h100, $sformatf("%s: GRANTED", what));
-      if (!tile_ctl) resync_cores();
-      else clear_status(0);
+      clear_status(0);
       check_registers();
     endtask
 
