@@ -80,6 +80,7 @@ module cpn_launch
   logic                        seen;
   logic                        seen_header;
   logic                        config_crc;
+  logic                        config_same_epoch;
   logic                        commit;
   logic                        loss;
   logic                        loss_launched;
@@ -93,13 +94,15 @@ module cpn_launch
   assign seen_header = seen && (beat_i.tag.kind == BeatHeader);
 
   assign config_crc = seen && in_config_q && (beat_i.tag.kind == BeatCrc);
-  assign commit = config_crc && beat_i.tag.cfg_ok &&
-                  !(active_valid_q && (config_epoch_q == active_epoch_q));
+  assign config_same_epoch = active_valid_q && (config_epoch_q == active_epoch_q);
+  assign commit = config_crc && beat_i.tag.cfg_ok && !config_same_epoch;
 
   // losses as at the nodes, the active epoch is kept because it still refuses a launch
-  assign loss = (config_crc && !commit) ||
-                (seen && (beat_i.tag.kind == BeatSync) && beat_i.tag.resync);
-  assign loss_launched = (beat_i.tag.kind == BeatCrc) && beat_i.tag.launched;
+  layout_loss_t beat_loss;
+
+  assign beat_loss = layout_loss(beat_i.tag, in_config_q, config_same_epoch);
+  assign loss = seen && beat_loss.lost;
+  assign loss_launched = beat_loss.launched;
   assign pending_drop = loss && pending_valid_q &&
                         (pending_epoch_q[EpochW-1] == loss_launched);
   assign apply = seen_header && (seen_data.ptype == PktData) && pending_valid_q &&

@@ -190,18 +190,16 @@ module cpn_node_epoch
   assign config_same_epoch = active_q.valid && (config_epoch_q == active_q.epoch);
   assign config_commit = take_i && is_cfg_crc && beat_i.tag.cfg_ok && !config_same_epoch;
 
-  // A CONFIG packet that is not committed, and a SYNC that ends a search, leave
-  // the source's intent unknown. Its pending set is dropped and its active set
-  // retired, so no DATA packet runs under a layout the source meant to replace.
-  // The source of a set is its epoch's top bit, and a search hits the stream.
-  logic loss;
-  logic loss_launched;
-  logic pending_drop;
-  logic active_retire;
+  // loss of the source's sets, the source of a set being its epoch's top bit
+  layout_loss_t beat_loss;
+  logic         loss;
+  logic         loss_launched;
+  logic         pending_drop;
+  logic         active_retire;
 
-  assign loss = take_i && ((is_cfg_crc && !(beat_i.tag.cfg_ok && !config_same_epoch)) ||
-                           (is_sync && beat_i.tag.resync));
-  assign loss_launched = is_cfg_crc && beat_i.tag.launched;
+  assign beat_loss = layout_loss(beat_i.tag, in_config_q, config_same_epoch);
+  assign loss = take_i && beat_loss.lost;
+  assign loss_launched = beat_loss.launched;
   assign pending_drop = loss && pending_q.valid && (pending_q.epoch[EpochW-1] == loss_launched);
   assign active_retire = loss && active_q.valid && !active_q.retired &&
       (active_q.epoch[EpochW-1] == loss_launched);

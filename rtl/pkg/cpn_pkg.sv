@@ -183,6 +183,30 @@ package cpn_pkg;
     logic [FieldWidthW-1:0]   width;
   } layout_t;
 
+  // layout loss carried by one beat
+  typedef struct packed {
+    logic lost;
+    logic launched;
+  } layout_loss_t;
+
+  // A CONFIG packet whose CRC beat is not committed, and a SYNC that ends a
+  // header search, leave the source's intent unknown, so the source's pending
+  // set is dropped and its active set retired. The source of a lost CONFIG
+  // packet is its launched flag, and a search always hits the stream. Callers
+  // gate the result with their own beat handshake.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and three flags of the tag
+  function automatic layout_loss_t layout_loss(input beat_tag_t tag, input logic in_config,
+                                               input logic config_same_epoch);
+    /* verilator lint_on UNUSEDSIGNAL */
+    layout_loss_t loss;
+    logic         config_crc;
+    config_crc = in_config && (tag.kind == BeatCrc);
+    loss.lost = (config_crc && !(tag.cfg_ok && !config_same_epoch)) ||
+                ((tag.kind == BeatSync) && tag.resync);
+    loss.launched = config_crc && tag.launched;
+    return loss;
+  endfunction
+
   // per-core error flags
   typedef struct packed {
     logic restore_timeout;
