@@ -41,6 +41,7 @@ module cpn_tile_ctl
   localparam int unsigned StartW = $clog2(SyncStages + 1);
   localparam int unsigned MinTimeout = SyncStages;
   localparam int unsigned RestoreSteps = 5;
+  localparam int unsigned ResetTimedSteps = 3;
   localparam int unsigned StepSlack = SyncStages + 2;
   localparam int unsigned RequestW = TimeoutW + 3;
 
@@ -113,6 +114,7 @@ module cpn_tile_ctl
   logic                     fault_event;
 
   logic                     request_waiting;
+  logic      [RequestW-1:0] reset_steps_wait;
   logic      [RequestW-1:0] request_limit;
   logic      [RequestW-1:0] request_wait_q;
   logic                     request_expired;
@@ -296,12 +298,15 @@ module cpn_tile_ctl
   // test request wait before Drain
   // An acknowledge that toggles on its own restarts its handshake's wait, so
   // no handshake times out. The request gets a wait of its own, long enough
-  // for a full restore that meets every step's timeout.
+  // for a full restore that meets every step's timeout. Quiesce and both
+  // edges of the tile reset each wait up to the reset timeout.
   assign request_waiting = test_req_i & ~refused_q & (restoring | (state_q == StIdle));
-  assign request_limit = RequestW'(settle_i) + RequestW'(reset_timeout_i) +
-                         RequestW'(reset_timeout_i) + RequestW'(reset_timeout_i) +
-                         RequestW'(iso_timeout_i) + RequestW'(drain_timeout_i) +
-                         RequestW'(RestoreSteps * StepSlack);
+  assign reset_steps_wait = RequestW'(ResetTimedSteps) * RequestW'(reset_timeout_i);
+  assign request_limit = RequestW'(settle_i)
+      + reset_steps_wait
+      + RequestW'(iso_timeout_i)
+      + RequestW'(drain_timeout_i)
+      + RequestW'(RestoreSteps * StepSlack);
 
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
