@@ -90,15 +90,6 @@ RTL. These rows are open:
   value is never seen. An EQY run at the staging registers alone fails at
   ``append_o``, where the reset value is visible, and no proof over the
   registers and the launch unit together has been made.
-* ``M019`` (equivalent): the arbiter's flag of a TAP request that waited
-  behind an APB one is set only in the cycle after an APB access was taken,
-  when that port's busy flag already keeps it out of the choice, and the
-  mutant sets it only in the cycle after a TAP access was taken, when the TAP
-  port is busy. The flags never decide a choice in either design, so the
-  order is APB first on a tie and the passed-over TAP request next. An eqy
-  proof (``dv/mutants/eqy/M019/run.sh``, abc pdr) finds every output of the
-  two arbiters equal. ``tap_tie_order`` tests that order and passes on the
-  mutant.
 
 Other weaknesses
 ----------------

@@ -981,10 +981,6 @@ was seen to kill it, a node or APB bench test where one does, otherwise a
      - tile
      - ``top_tile_ctl_reset_ack_timeout_c2``
      - killed, no restore timeout
-   * - ``M019``
-     - regs
-     - ``tap_tie_order``
-     - survived, proved equivalent by EQY (see Known issues)
    * - ``M020``
      - regs
      - ``apb_registers_p20000``
@@ -1038,6 +1034,11 @@ kills it where ``top_lbist_signature_c2`` did not), ``M024``
 (``top_lbist_mixed_c2``) and ``M027`` and ``M028`` (``top_launch_basic_c2``).
 Each was run on its mutant copy, ``M024`` from a scratch copy of the table
 and the others with ``--only``.
+
+Row ``M019`` has left the table because its line is gone. It inverted the
+update of the register arbiter's flag for a TAP request passed over on a tie.
+That flag and its APB twin never decided a choice, because the port just
+taken is busy in the next cycle, so both were removed from the arbiter.
 
 No equivalence proof was made for ``M014`` or ``M029``. An EQY run of each
 at its own unit (``cpn_seq`` and ``cpn_reg_stage``, PDR on every partition)

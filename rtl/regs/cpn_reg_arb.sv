@@ -26,8 +26,6 @@ module cpn_reg_arb
   logic running_q;
   logic apb_busy_q;
   logic tap_busy_q;
-  logic apb_waiting_q;
-  logic tap_waiting_q;
   logic apb_ok;
   logic tap_ok;
   logic take_apb;
@@ -38,21 +36,18 @@ module cpn_reg_arb
   assign apb_ok   = running_q & apb_valid_i & ~apb_busy_q;
   assign tap_ok   = running_q & tap_valid_i & ~tap_busy_q;
 
-  // arrival order, apb first on a tie
-  assign take_tap = tap_ok & (~apb_ok | (tap_waiting_q & ~apb_waiting_q));
-  assign take_apb = apb_ok & ~take_tap;
+  // APB first on a tie. The port just taken is busy in the next cycle, so the
+  // request passed over is taken then with no record of who waited.
+  assign take_apb = apb_ok;
+  assign take_tap = tap_ok & ~apb_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
+      running_q  <= 1'b0;
       apb_busy_q <= 1'b0;
       tap_busy_q <= 1'b0;
-      apb_waiting_q <= 1'b0;
-      tap_waiting_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
-      apb_waiting_q <= apb_ok & ~take_apb;
-      tap_waiting_q <= tap_ok & ~take_tap;
       if (take_apb) begin
         apb_busy_q <= 1'b1;
       end else if (apb_done_i) begin
@@ -81,8 +76,7 @@ module cpn_reg_arb
               rst_ni)
   `CPN_ASSERT(ArbTapHold, tap_valid_i && !tap_ready_o |=> tap_valid_i && $stable(tap_req_i), clk_i,
               rst_ni)
-  `CPN_ASSERT(ArbTapOrder, tap_waiting_q && tap_ok && apb_ok && !apb_waiting_q |-> take_tap, clk_i,
-              rst_ni)
-  `CPN_COVER(ArbCoverTie, apb_ok && tap_ok && !apb_waiting_q && !tap_waiting_q, clk_i, rst_ni)
+  `CPN_ASSERT(ArbPassedOverNext, apb_ok && tap_ok |=> take_tap, clk_i, rst_ni)
+  `CPN_COVER(ArbCoverTie, apb_ok && tap_ok, clk_i, rst_ni)
 
 endmodule
