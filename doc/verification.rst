@@ -1025,6 +1025,11 @@ was seen to kill it, a node or APB bench test where one does, otherwise a
      - tap
      - ``tap_registers``
      - killed, register access through the TAP not done
+   * - ``M031``
+     - regs
+     - ``apb_registers_p20000``
+     - killed, the arbiter's check ``ArbApbAnsweredOnce`` (an APB answer
+       while the port is not busy)
 
 Every kill above is a FAIL line of the test, of the bench's own checks or of
 an assertion of the RTL. Five
@@ -1039,6 +1044,8 @@ Row ``M019`` has left the table because its line is gone. It inverted the
 update of the register arbiter's flag for a TAP request passed over on a tie.
 That flag and its APB twin never decided a choice, because the port just
 taken is busy in the next cycle, so both were removed from the arbiter.
+``M031`` was then drawn for the same unit by ``dv/mutants/draw.py`` and run
+with ``--only``.
 
 No equivalence proof was made for ``M014`` or ``M029``. An EQY run of each
 at its own unit (``cpn_seq`` and ``cpn_reg_stage``, PDR on every partition)

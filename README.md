@@ -70,7 +70,7 @@ Each figure below was measured on this tree by the make target named with it.
 | Payload share over the 200-pattern set of the requirement, 16 tiles, compare mode, mask reload on and off, in Verilator | at least 97 % | 98.819 % and 98.818 %, no capture stall | `make payload-share` |
 | Stuck-at coverage of a 20-pattern compare set on the capture netlist | none set | 94.45 % | `make pattern-coverage` |
 | Formal proofs (FIFO, skid buffer, owner arbiter, handshake, tile controller with the sequencer, gearbox, egress lanes, node stages, whole node and stage B progress) | every proof passes, a bounded one with its depth | 23 of 23 tasks passed: 13 full proofs, 4 bounded (depths 15, 17, 32 and 72) and 6 cover tasks | `make formal` |
-| Mutants, 30 one-line faults drawn across the units (deliberate test bugs, each on a copy) | every row killed, at most two waived | 27 killed, `M019` proved equivalent by EQY, `M014` and `M029` waived with their reasons | `make mutants` |
+| Mutants, 30 one-line faults drawn across the units (deliberate test bugs, each on a copy) | every row killed, at most two waived | 28 killed (`M031`, drawn when the line of `M019` was removed, run alone), `M014` and `M029` waived with their reasons | `make mutants` |
 | Line and branch coverage of the RTL, merged over the top level at 2 and 16 cores and the node, APB and TAP benches, in Verilator | at least 90 % each | 96.0 % of lines, 92.0 % of branches | `make coverage` |
 | Cover points of the test plan | every one hit | 44 of 58 hit, the other 14 listed in the known-issues list | `make coverage` |
 | The whole CI run (lint, elaboration, tests, payload share, coverage, formal, mutants) on 8 cores | about 30 minutes | 1,905 s, 227 passed, 0 failed | `bash .ci/run` |
