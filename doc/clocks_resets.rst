@@ -110,6 +110,9 @@ domains take their reset asynchronously and hold it for as long as the reset is
 low, so ``tck_i`` may be stopped through the whole power-up and ``tdo_o``
 reads 0 under ``trst_ni`` from the start. The bus and tile-control domains
 take their reset on edges of ``clk_i``, so ``clk_i`` must run for at least
-three cycles while ``rst_ni`` and ``tile_ctl_rst_ni`` are low. Register access
+three cycles while ``rst_ni`` and ``tile_ctl_rst_ni`` are low. Until the reset
+has reached them, two edges after power-up for the bus domain and four for the
+tile request ports, their flops hold their power-up values, so ``scan_en_o``,
+``shift_o`` and the tile requests are undefined in those first cycles. Register access
 after power-up follows the bus reset window of the interface section (Register
 access near a reset), counted from the rise of ``rst_ni``.

@@ -319,7 +319,10 @@ A tile shifts on the edge that ends a cycle in which ``scan_en_o`` and
 ``shift_o`` are both high. The slice registers ``scan_out_i`` on that edge, so
 the registered tail is the bit that left the chain.
 
-With ``S`` the value of ``settle_i``, scan enable behaves as follows.
+With ``S`` the value of ``settle_i``, scan enable behaves as follows. Each wait
+takes ``S`` as it begins, in the cycle before ``scan_en_o`` rises and in the
+cycle ``T - 1`` before the last shift, and a change of ``settle_i`` during the
+wait applies from the next one.
 
 * At the start of a test, scan enable rises in the cycle after the test's first
   word is taken. The first shift word is taken no earlier than the cycle
@@ -466,10 +469,11 @@ Assertions
    * - ``SliceNoShiftInCapture``
      - ``shift_o`` never with ``capture_req_o``
    * - ``SliceSettleBeforeShift``
-     - scan enable high for at least ``settle_i`` cycles before every shift
+     - scan enable high before every shift for at least the ``settle_i``
+       taken by the rise wait
    * - ``SliceSettleBeforeCapture``
-     - scan enable low for at least ``settle_i`` cycles when the capture
-       request rises
+     - scan enable low when the capture request rises for at least the
+       ``settle_i`` taken by the fall wait
    * - ``SliceCaptureHeld``
      - the capture request stays up until done or error
    * - ``SliceScanAllowed``

@@ -153,6 +153,8 @@ samples ``scan_out_i`` on that same edge, so ``scan_out_i`` must show the tail
 (position 31) before the shift. Scan enable rises at least the settle time (the
 core's ``CORE_SETTLE`` register, default 2 cycles) before the first shift of a
 run of shifts, and falls at least the settle time before a capture request.
+Each of these waits uses the settle time in force when it began (see Meeting
+points).
 
 None of ``scan_en_o``, ``shift_o`` and ``occ_req_o`` is ever high unless the
 core's test permit is granted and the synchronized isolation acknowledge is
@@ -345,6 +347,13 @@ Meeting points
    * - ``CORE_STATUS`` bits 5:1 and 11
      - a write of one and a new event in the same cycle
      - the bit stays set
+   * - settle time of a core
+     - a ``CORE_SETTLE`` write while scan enable settles
+     - the sequencer takes the settle time when a wait begins, in the cycle
+       before ``scan_en_o`` rises and in the cycle before the last shift of a
+       pattern. A wait that has begun keeps the value it took, and the new
+       value applies from the next wait. The tile controller's quiet time
+       before the tile reset is compared with the current value.
    * - diagnosis log of a core
      - a ``DIAG_CTRL`` clear and a failing shift cycle in the same cycle
      - the failing cycle is kept as entry 0 with a count of 1

@@ -382,11 +382,14 @@ module cpn_core_slice
   localparam int unsigned RunW = SettleW + 1;
   localparam int unsigned OwedW = $clog2(RespDepth + 2);
 
-  logic [ RunW-1:0] enable_run_q;
-  logic [ RunW-1:0] disable_run_q;
-  logic [OwedW-1:0] owed_q;
-  logic             word_take;
-  logic             owner_stream;
+  logic [   RunW-1:0] enable_run_q;
+  logic [   RunW-1:0] disable_run_q;
+  logic [SettleW-1:0] settle_last_q;
+  logic [SettleW-1:0] enable_settle_q;
+  logic [SettleW-1:0] disable_settle_q;
+  logic [  OwedW-1:0] owed_q;
+  logic               word_take;
+  logic               owner_stream;
 
   assign word_take = word_valid && word_ready && !word.last;
   assign owner_stream = owner == OwnerStream;
@@ -395,6 +398,9 @@ module cpn_core_slice
     if (!rst_ni) begin
       enable_run_q <= '0;
       disable_run_q <= '0;
+      settle_last_q <= '0;
+      enable_settle_q <= '0;
+      disable_settle_q <= '0;
       owed_q <= '0;
     end else begin
       if (!scan_active_o) begin
@@ -407,6 +413,18 @@ module cpn_core_slice
       end else if (disable_run_q != '1) begin
         disable_run_q <= disable_run_q + 1'b1;
       end
+
+      // The sequencer takes the settle time for a rise wait in the cycle
+      // before scan_active_o rises, and for a fall wait with the last shift,
+      // two cycles before scan_active_o falls. A CORE_SETTLE write during a
+      // wait applies from the next one, so the checks use those values.
+      settle_last_q <= settle_i;
+      if (!scan_active_o) begin
+        enable_settle_q <= settle_i;
+      end
+      if (scan_active_o) begin
+        disable_settle_q <= settle_last_q;
+      end
       owed_q <= owed_q + OwedW'(word_take) - OwedW'(resp_taken);
     end
   end
@@ -415,9 +433,10 @@ module cpn_core_slice
 
   `CPN_ASSERT(SliceShiftNeedsScanEnable, shift_o |-> scan_en_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceNoShiftInCapture, !(shift_o && capture_req_o), clk_i, rst_ni)
-  `CPN_ASSERT(SliceSettleBeforeShift, shift_o |-> enable_run_q >= RunW'(settle_i), clk_i, rst_ni)
-  `CPN_ASSERT(SliceSettleBeforeCapture, $rose(capture_req_o)
-                                        |-> !scan_active_o && disable_run_q >= RunW'(settle_i),
+  `CPN_ASSERT(SliceSettleBeforeShift, shift_o |-> enable_run_q >= RunW'(enable_settle_q), clk_i,
+              rst_ni)
+  `CPN_ASSERT(SliceSettleBeforeCapture,
+              $rose(capture_req_o) |-> !scan_active_o && disable_run_q >= RunW'(disable_settle_q),
               clk_i, rst_ni)
   `CPN_ASSERT(SliceCaptureHeld,
               capture_req_o && !capture_done_i && !capture_err_i |=> capture_req_o, clk_i,

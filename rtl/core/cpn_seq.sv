@@ -425,21 +425,30 @@ module cpn_seq
               shift_o == $past(shift_fire), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  logic [SettleW:0] port_run_q;
+  // A rise wait keeps the settle time it was loaded with, so a CORE_SETTLE
+  // write during the wait is checked against the value the wait took.
+  logic [  SettleW:0] port_run_q;
+  logic [SettleW-1:0] rise_taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      port_run_q <= '0;
-    end else if (!scan_en_o) begin
-      port_run_q <= '0;
-    end else if (port_run_q != '1) begin
-      port_run_q <= port_run_q + 1'b1;
+      port_run_q   <= '0;
+      rise_taken_q <= '0;
+    end else begin
+      if (!scan_en_o) begin
+        port_run_q <= '0;
+      end else if (port_run_q != '1) begin
+        port_run_q <= port_run_q + 1'b1;
+      end
+      if ((state_d == StRise) && (state_q != StRise)) begin
+        rise_taken_q <= rise_wait;
+      end
     end
   end
 `endif
 
-  `CPN_ASSERT(SeqShiftSettledAtPort, shift_o |-> scan_en_o && port_run_q >= (SettleW + 1)'(rise_wait),
-              clk_i, rst_ni)
+  `CPN_ASSERT(SeqShiftSettledAtPort,
+              shift_o |-> scan_en_o && port_run_q >= (SettleW + 1)'(rise_taken_q), clk_i, rst_ni)
 
   initial begin
     assert (RespDepth >= 5)
