@@ -421,8 +421,11 @@ module cpn_seq
               rst_ni && rst_sync_ni)
   `CPN_ASSERT(SeqNoShiftInError, state_q == StError |-> !shift_fire && !scan_en_next, clk_i, rst_ni)
   `CPN_ASSERT(SeqScanLostIsError, scan_lost |=> state_q == StError, clk_i, rst_ni)
-  `CPN_ASSERT(SeqScanPortAsWanted, state_q != StError |-> scan_en_o == $past(scan_en_next) &&
-              shift_o == $past(shift_fire), clk_i, rst_ni)
+  // A reset low on one edge only may rise before the check on that edge is
+  // disabled, and $past then reaches back before the reset, so the sampled
+  // reset is part of the condition.
+  `CPN_ASSERT(SeqScanPortAsWanted, rst_ni && state_q != StError |->
+              scan_en_o == $past(scan_en_next) && shift_o == $past(shift_fire), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // A rise wait keeps the settle time it was loaded with, so a CORE_SETTLE
