@@ -183,10 +183,13 @@ lowest. At 8-bit width a word is complete after four transfers and at 16-bit
 width after two. The upper lanes are ignored.
 
 The ingress keeps its own copy of the width. It copies ``width_i`` in every
-cycle in which it holds no partial word and expects a header or is searching
-for SYNC. A change of ``WIDTH`` during a packet therefore takes effect with the
-first transfer after the packet's last word has been assembled, and a change
-between packets with the next transfer. The reserved code 3 is not copied.
+cycle in which it holds no partial word, no accepted transfer waits in its port
+register, and it expects a header or is searching for SYNC. A change of
+``WIDTH`` during a packet therefore takes effect with the first transfer after
+the packet's last word has been assembled, and a change between packets with
+the next transfer that the port accepts. A transfer that the port accepted
+before the change and held through a stall keeps the old width, because it may
+start a packet sent at that width. The reserved code 3 is not copied.
 Because the ingress cannot see at which width a transfer was sent, a source
 must change its width only between packets and only after the register holds
 the new value. Every beat carries the width at which its word arrived.

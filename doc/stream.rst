@@ -18,8 +18,8 @@ egress. A 32-bit word is sent least significant byte first, so at 8-bit width
 a word takes four transfers (bits 7:0, then 15:8, 23:16 and 31:24) and at
 16-bit width two (bits 15:0, then 31:16).
 
-A write to ``WIDTH`` takes effect at the ingress when it is between packets and
-holds no partial word. Every internal beat carries the width it arrived in, and
+A write to ``WIDTH`` takes effect at the ingress when it is between packets,
+holds no partial word and has no accepted transfer waiting to be framed. Every internal beat carries the width it arrived in, and
 the egress sends each word at the width of its beat, so the egress changes
 width at the same point of the stream as the ingress.
 

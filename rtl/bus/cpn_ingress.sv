@@ -68,6 +68,7 @@ module cpn_ingress
   logic               take;
   logic               synced;
   logic               boundary;
+  logic               width_boundary;
   logic   [WordW-1:0] word;
   logic               word_done;
   width_e             word_width;
@@ -77,6 +78,11 @@ module cpn_ingress
 
   assign take = lanes_valid_q && stream_advance;
 
+  // A transfer held in the port register during a stall was accepted at the
+  // old width and may start a packet, so the width changes only once it is
+  // taken.
+  assign width_boundary = boundary && (take || !lanes_valid_q);
+
   cpn_gearbox u_gearbox (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -84,7 +90,7 @@ module cpn_ingress
       .lanes_i    (lanes_q),
       .take_i     (take),
       .synced_i   (synced),
-      .boundary_i (boundary),
+      .boundary_i (width_boundary),
       .word_o     (word),
       .word_done_o(word_done),
       .width_o    (word_width)
