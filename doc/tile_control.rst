@@ -207,13 +207,19 @@ Timeouts and errors
    * - Wait
      - Timeout
      - Outcome
-   * - Drain acknowledge in Drain
+   * - Drain acknowledge in Drain, ``test_req_i`` high
      - ``drain_timeout_i``
      - refused: ``refuse_o`` rises and the refused event pulses. The drain
        request stays up until its acknowledge, then is released.
-   * - Isolation acknowledge in Isolate
+   * - Isolation acknowledge in Isolate, ``test_req_i`` high
      - ``iso_timeout_i``
      - refused, as above. Isolation and drain are then released in order.
+   * - drain or isolation acknowledge still awaited after ``test_req_i`` fell
+       in Drain or Isolate (as after a bus reset)
+     - that handshake's timeout, counted from its request
+     - restore timeout event, because the controller is then releasing the
+       tile and no test is asked for. The request stays up until its
+       acknowledge, then is released.
    * - OCC acknowledge (rise or fall)
      - ``occ_timeout_i``
      - OCC timeout event, and ``capture_err_o`` for a waiting capture
