@@ -1088,10 +1088,6 @@ was seen to kill it, a node, sequencer or APB bench test where one does, otherwi
      - tile
      - ``top_tile_ctl_reset_ack_timeout_c2``
      - killed, no restore timeout
-   * - ``M019``
-     - regs
-     - ``tap_tie_order``
-     - survived, proved equivalent by EQY (see Known issues)
    * - ``M020``
      - regs
      - ``apb_registers_p20000``
@@ -1136,6 +1132,11 @@ was seen to kill it, a node, sequencer or APB bench test where one does, otherwi
      - tap
      - ``tap_registers``
      - killed, register access through the TAP not done
+   * - ``M031``
+     - regs
+     - ``apb_registers_p20000``
+     - killed, the arbiter's check ``ArbApbAnsweredOnce`` (an APB answer
+       while the port is not busy)
 
 Every kill above is a FAIL line of the test, of the bench's own checks or of
 an assertion of the RTL. Five
@@ -1152,6 +1153,13 @@ sequencer testbench, run with ``--only M014``, where the bench counts 9
 responses owed. The sequencer's assertion ``SeqOwedBound``, the compactor's
 ``CompactorNoOverflow`` and the response scoreboard also fail on it when the
 bench's count check is taken out of a scratch copy.
+
+Row ``M019`` has left the table because its line is gone. It inverted the
+update of the register arbiter's flag for a TAP request passed over on a tie.
+That flag and its APB twin never decided a choice, because the port just
+taken is busy in the next cycle, so both were removed from the arbiter.
+``M031`` was then drawn for the same unit by ``dv/mutants/draw.py`` and run
+with ``--only``.
 
 No equivalence proof was made for ``M029``. An EQY run at its own unit
 (``cpn_reg_stage``, PDR on every partition) cannot hold, because the unit
