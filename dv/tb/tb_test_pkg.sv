@@ -931,6 +931,7 @@ package tb_test_pkg;
 
     `include "tb_epoch_tests.svh"
     `include "tb_tile_fault_tests.svh"
+    `include "tb_cover_tests.svh"
 
     task run_test();
       case (test_name)
@@ -991,6 +992,11 @@ package tb_test_pkg;
         "sweep_tile_ctl_reset_capture": test_capture_reset_sweep(1'b1);
         "iso_ack_drop_shift": test_iso_ack_drop_shift();
         "iso_ack_stuck_join": test_iso_ack_stuck_join();
+        "byte_fields": test_byte_fields();
+        "launch_backpressure": test_launch_backpressure();
+        "join_withdrawn": test_join_withdrawn();
+        "quiesce_timeout": test_quiesce_timeout();
+        "lbist_tile_refused": test_lbist_tile_refused();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
