@@ -39,11 +39,6 @@ Cover points
 These cover points are not hit by any test of the coverage list, so the
 stimulus they name is not yet tested:
 
-* ``cg_field_span8.cp_span.one``: no test of the coverage list now presents
-  a field that lies within one bus word at 8-bit width (an 8-bit stream field
-  on a byte boundary). The random-layout test drew one with seed 1 before the
-  error-injection change to that test, and seeds 1 to 11 do not now. Fields
-  over two and three bus words at 8-bit width are hit.
 * ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
   for its drain acknowledge.
 * ``cg_reset_tile.reset_state.tile_ctl_x_drain``: no tile-control reset while
@@ -170,3 +165,20 @@ Other weaknesses
   are covered by simulation alone.
 * The lane proof of the ingress covers the gearbox alone, not the port
   register, the framer or the CRC check.
+* The 16-core copies of the launch unit, the staging registers, the register
+  file and the core slices of cores 2 to 15 reach 16 of 36, 4 of 8, 34 of 42
+  and 118 of 140 branch points in ``make coverage``, because Verilator counts
+  every parameter specialization apart and only the eight 16-core rows reach
+  them. Those rows neither launch nor write the staging registers. Which
+  points of the register file and core slice copies are missed was not
+  looked at, since the 16-core bench was not built for that work, and no
+  16-core row has been added for them. The 2-core copies reach every
+  reachable point (Top-level verification, Missed points).
+* Seven branch points and two line points of the 2-core and unit benches
+  cannot be reached by a test: two launched-word waits at 2 cores, the
+  framing state's ``default`` item, the two arms of the ``DropStale`` select
+  and the answer rewrite under ``!DropStale`` of the cross-domain responder,
+  the node-0 verdict arm in the node copies of index 1 and 17, and the tile
+  controller's request limit. Each reason is in Top-level verification,
+  Missed points. The ``default`` item carries no exclusion pragma yet, so it
+  counts in the figures.

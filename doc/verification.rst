@@ -874,18 +874,148 @@ Measured figures
      - 25 of 26 (96.2 %)
 
 Every other file reaches all its points. ``cpn_crc32`` and
-``cpn_phase_shifter`` hold no point. The missed points of the launch unit and
-the staging registers have not been analysed.
+``cpn_phase_shifter`` hold no point.
 
-The cover points not hit are a field within one bus word at width 8, and the
-bus and tile-control resets in the drain, isolation, tile reset and release
-steps. The tests hit every width in both modes, fields over two and three bus
-words at width 8, both loss events with a set retired, a stale DATA packet
-with the active epoch and another frame length, both LAUNCH refusals at the
-ingress and both refused writes, X-heavy compare captures and capture stalls.
+In that run the cover points not hit were a field within one bus word at
+width 8, and the bus and tile-control resets in the drain, isolation, tile
+reset and release steps. The tests hit every width in both modes, fields over
+two and three bus words at width 8, both loss events with a set retired, a
+stale DATA packet with the active epoch and another frame length, both LAUNCH
+refusals at the ingress and both refused writes, X-heavy compare captures and
+capture stalls. The field within one bus word at width 8 is hit since by
+``byte_fields`` (see Missed points).
 
 The figures above come from one run of ``.ci/run`` on an 8-core machine, where
 the coverage step took 1,101 s, of which the 16-core build took 413 s.
+
+Missed points
+~~~~~~~~~~~~~
+
+The files below 90 % of branches in the table above fall short in the
+instances of the 16-core bench. Verilator keeps the points of every parameter
+specialization apart, so ``cpn_launch``, ``cpn_reg_stage`` and ``cpn_regs``
+each count a ``NumCores`` = 2 and a ``NumCores`` = 16 copy, and
+``cpn_core_slice`` and ``cpn_node`` count one copy per core index. Only the
+eight 16-core rows reach the copies of the 16-core top, and none of them
+writes the staging registers or ``LAUNCH``.
+
+A run of the 2-core and unit rows of the coverage list, with the tests of the
+table below added, was made with ``dv/coverage.py`` on that subset (the
+16-core bench was not built for it). It reached 545 of 547 line points
+(99.6 %) and 799 of 806 branch points (99.1 %), and every file at least
+91.7 % of its branches. Taking the 2-core copies of that run from the figures
+above leaves these counts for the 16-core copies, which were not measured
+apart:
+
+.. list-table:: Branch points of the 16-core copies, by difference
+   :header-rows: 1
+
+   * - File
+     - Copies
+     - Branches hit
+   * - ``cpn_launch``
+     - ``NumCores`` = 16
+     - 16 of 36, no launch at 16 cores
+   * - ``cpn_reg_stage``
+     - ``NumCores`` = 16
+     - 4 of 8, no staging write at 16 cores
+   * - ``cpn_regs``
+     - ``NumCores`` = 16
+     - 34 of 42
+   * - ``cpn_core_slice``
+     - cores 2 to 15
+     - 118 of 140
+   * - ``cpn_node``
+     - nodes 1 to 15 and the node bench's node
+     - every branch but the one arm per copy that is constant false (see
+       below)
+
+Which points of the ``cpn_regs`` and ``cpn_core_slice`` copies are missed was
+not looked at, because the 16-core bench was not built. A 16-core row of
+``launch_basic`` and ``launch_refusals`` in the coverage list should reach the
+launch unit and the staging registers at that size. No such row was added,
+because neither test has been run at 16 cores.
+
+.. list-table:: Tests written for missed points
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Point reached
+   * - ``byte_fields``
+     - width 8, one-byte stream fields on byte boundaries in the first and the
+       second payload word, beside a compare field over three bus words, then
+       the same layout at width 16 and again at 8. Every egress word is
+       compared with the model, and the captures and the restore are checked.
+     - cover point ``cg_field_span8.cp_span.one``
+   * - ``launch_backpressure``
+     - a launch with the empty DATA packet written behind a 57-frame packet
+       while the egress is ready in 2 % of cycles, so the nodes are full.
+       ``LAUNCH_STATUS`` is read outstanding and then accepted as the model
+       predicts, ``EPOCH`` and ``ERR`` follow the model, no launched word
+       leaves the egress, and the launched layout runs with every egress word
+       checked.
+     - the empty DATA header of a launch waiting for the ingress
+       (``cpn_launch``)
+   * - ``join_withdrawn``
+     - the last core joins while its fabric takes 1,200 to 1,500 cycles to
+       drain, and a CONFIG without the core replaces the pending layout before
+       the drain acknowledge. The drain is released after its acknowledge with
+       no isolation, tile reset or status bit, the field passes unchanged, and
+       a later join is granted and captures.
+     - ``test_req_i`` falling in the drain step (``cpn_tile_ctl``)
+   * - ``quiesce_timeout``
+     - the last core's OCC never answers, its capture times out and a layout
+       without the core follows. After 1,500 cycles ``RESTORE_TIMEOUT`` is
+       set (it was clear before the core left) and the drain, isolation and
+       OCC requests are still up. A join then is refused within 3,000 cycles
+       with the field unchanged. The late OCC acknowledge ends the restore,
+       and a join after a layout without the core is granted and captures.
+     - the quiesce wait timing out (``cpn_tile_ctl``)
+   * - ``lbist_tile_refused``
+     - an LBIST run on core 0 whose fabric never answers the drain request.
+       ``LBIST_DONE`` and ``REFUSED`` are set with pass low, busy low and a
+       zero signature, the tile is neither isolated, reset, shifted nor
+       captured, and the drain request stays up until its late acknowledge.
+       The next run on the core is checked against the pattern tool and the
+       model.
+     - a run refused by the tile controller (``cpn_lbist_ctl``)
+
+.. list-table:: Points that the tests cannot reach
+   :header-rows: 1
+
+   * - Point
+     - Reason
+   * - ``cpn_launch``, ``StHeader`` and ``StCrc`` with the launched word not
+       taken, at 2 cores
+     - A launch is decided only when no beat is held between the framing
+       register and ``beat_o``, and the output skid buffer's ready is a
+       register. With node 0 stopped from the decision on, the buffer takes
+       its second beat in the fifth cycle and reports full from the sixth, so
+       of the six words of a 2-core launch only the sixth, the empty DATA
+       header, can wait (it waited in ``launch_backpressure`` while the CRC
+       word never did). With more records the records and the CRC word can
+       wait too.
+       The global word and record arm was counted once, from the random start
+       state before the first reset.
+   * - ``cpn_framer``, ``default`` item of the framing state case
+     - every value of the state enum is listed, and the state is reset to and
+       loaded with listed values only (the reason of the excluded defaults,
+       without a pragma yet)
+   * - ``cpn_cross_responder``, the two arms of the ``DropStale`` select and
+       the answer rewrite guarded by ``!DropStale``
+     - ``DropStale`` is a parameter, so each specialization holds one arm
+       that is constant false
+   * - ``cpn_node``, the verdict written at node 0, in the nodes of index 1
+       and above
+     - ``NodeId`` is a parameter, so the arm is constant false in every node
+       but node 0
+   * - ``cpn_tile_ctl``, the test request's own wait running out
+     - The limit ``L`` is reached only when acknowledges toggle on their own
+       through every wait, and the tile models answer each request once or,
+       by a knob, hold an acknowledge high or never raise it. The refusal
+       within ``L`` is proved by ``cpn_tile_ctl_answer`` with timeouts of
+       2 cycles (Formal proofs).
 
 Mutants
 -------
