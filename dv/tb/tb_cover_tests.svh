@@ -110,6 +110,8 @@
     // second CONFIG without the core replaces the pending layout. The controller releases the
     // drain once it is acknowledged, with no isolation, tile reset or refusal, the field passes
     // unchanged, and a later join is granted.
+    int unsigned drain_falls;
+
     task test_join_withdrawn();
       layout_t joining;
       layout_t withdrawn;
@@ -141,6 +143,22 @@
         waited++;
       end
       require(vif.drain_req[last], "no drain request for the pending join");
+      // the drain request may fall only with its acknowledge seen high
+      fork
+        begin
+          bit was_up;
+          was_up = 1'b1;
+          drain_falls = 0;
+          repeat (12000) begin
+            @(posedge vif.clk);
+            if (was_up && !vif.drain_req[last]) begin
+              drain_falls++;
+              if (!vif.drain_ack[last]) check_fail("the drain request fell before its acknowledge");
+            end
+            was_up = vif.drain_req[last];
+          end
+        end
+      join_none
       withdrawn = layout_now;
       withdrawn.epoch = 4'd3;
       send_config(withdrawn);
@@ -154,6 +172,7 @@
       end
       expect_restored(last);
       require(!vif.drain_ack[last], "the drain was never released");
+      require(drain_falls == 1, $sformatf("%0d falls of the drain request", drain_falls));
       require(tile_isolations[last] == isolations, "the withdrawn join isolated the tile");
       require(tile_resets[last] == resets, "the withdrawn join reset the tile");
       apb_expect(RegCoreBase + RegAddrW'(last * 'h100) + CoreStatus, 32'h0, 32'hE,
