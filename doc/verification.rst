@@ -901,9 +901,10 @@ writes the staging registers or ``LAUNCH``.
 
 A run of the 2-core and unit rows of the coverage list, with the tests of the
 table below added, was made with ``dv/coverage.py`` on that subset (the
-16-core bench was not built for it). It reached 545 of 547 line points
-(99.6 %) and 799 of 806 branch points (99.1 %), and every file at least
-91.7 % of its branches. Taking the 2-core copies of that run from the figures
+16-core bench was not built for it). All 94 runs passed. They reached 545
+of 547 line points (99.6 %) and 799 of 806 branch points (99.1 %), every file
+at least 91.7 % of its branches, and 45 of the 58 cover points, the other 13
+being the listed resets in the tile steps. Taking the 2-core copies of that run from the figures
 above leaves these counts for the 16-core copies, which were not measured
 apart:
 
