@@ -233,6 +233,11 @@
       require(vif.iso_req[last] && vif.drain_req[last] && vif.occ_req[last],
               "the tile was released while its OCC request is open");
 
+      // the timeout is reported once, so the cleared bit stays clear while the wait goes on
+      apb_write(status_address, 32'h8);
+      wait_cycles(200);
+      apb_expect(status_address, 32'h0, 32'h8, "RESTORE_TIMEOUT reported twice for one wait");
+
       // a join while the restore has timed out is refused within a few cycles
       rejoin = layout_now;
       rejoin.epoch = 4'd3;
@@ -247,6 +252,7 @@
       check_registers(~(24'(1) << last));
       require(model.core[last].refused, "the join was not refused");
       require(vif.iso_req[last] && !vif.scan_en[last], "the refused tile left isolation or scanned");
+      apb_expect(status_address, 32'h0, 32'h8, "RESTORE_TIMEOUT after the refused join");
 
       // the late OCC acknowledge ends the restore
       tile_knobs[last].occ_dead = 1'b0;
