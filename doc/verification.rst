@@ -969,8 +969,9 @@ because neither test has been run at 16 cores.
      - the last core's OCC never answers, its capture times out and a layout
        without the core follows. After 1,500 cycles ``RESTORE_TIMEOUT`` is
        set (it was clear before the core left) and the drain, isolation and
-       OCC requests are still up. A join then is refused within 3,000 cycles
-       with the field unchanged. The late OCC acknowledge ends the restore,
+       OCC requests are still up. Once cleared, the bit stays clear while the
+       wait goes on. A join then is refused within 3,000 cycles with the
+       field unchanged. The late OCC acknowledge ends the restore,
        and a join after a layout without the core is granted and captures.
      - the quiesce wait timing out (``cpn_tile_ctl``)
    * - ``lbist_tile_refused``
@@ -981,6 +982,13 @@ because neither test has been run at 16 cores.
        The next run on the core is checked against the pattern tool and the
        model.
      - a run refused by the tile controller (``cpn_lbist_ctl``)
+
+Each of the four tests that reach an RTL point was also run in the simulator
+against a copy of the RTL with a one-line fault at that point (deliberate test
+bugs, kept out of the product and of the mutant table): the launch unit taking
+the empty DATA header without the ingress, the drain step ignoring a falling
+request, the LBIST controller staying in its request step after a refusal, and
+the quiesce timeout never marked as reported. Each test failed on its fault.
 
 .. list-table:: Points that the tests cannot reach
    :header-rows: 1
