@@ -6,7 +6,7 @@ Each item names a failing test, a missed target or a feature not yet built, with
 Failing tests
 -------------
 
-Two tests of the regression list fail, for the reasons given.
+One test of the regression list fails, for the reason given.
 
 * ``vl_tap_tie_order``: the tie-order test passes in the simulator
   (``tap_tie_order``) but fails when the TAP testbench is built with
@@ -16,13 +16,6 @@ Two tests of the regression list fail, for the reasons given.
   on two unrelated clocks, so the two simulators may order the edges
   differently. The cause is not yet found. The coverage list leaves this test
   out until it is, because a failed run stops the coverage figures.
-* ``seq_reset_short``: with bus resets that are low on one clock edge only,
-  the sequencer's assertion ``SeqScanPortAsWanted`` fails in the simulator at
-  that edge, whenever scan enable was wanted in the cycle before the reset.
-  Its ``disable iff`` sees the reset already released on that edge, and its
-  ``$past`` value comes from before the reset. Every check of the sequencer
-  testbench passes, and Verilator (``vl_seq_reset_short``) does not fail the
-  assertion. Resets of two edges or more (``seq_reset``) pass.
 
 Targets not met
 ---------------
@@ -40,17 +33,6 @@ Features not yet complete
 * The protocol models (``make model``) run outside CI. So do the layout flow,
   its equivalence check and the gate-level runs (``make pnr``, ``make gls``).
 
-Cover points
-------------
-
-These cover points are not hit by any test of the coverage list, so the
-stimulus they name is not yet tested:
-
-* ``cg_field_span8.cp_span.one``: no test of the coverage list now presents
-  a field that lies within one bus word at 8-bit width (an 8-bit stream field
-  on a byte boundary). The random-layout test drew one with seed 1 before the
-  error-injection change to that test, and seeds 1 to 11 do not now. Fields
-  over two and three bus words at 8-bit width are hit.
 Mutants
 -------
 
@@ -157,3 +139,20 @@ Other weaknesses
   are covered by simulation alone.
 * The lane proof of the ingress covers the gearbox alone, not the port
   register, the framer or the CRC check.
+* The 16-core copies of the launch unit, the staging registers, the register
+  file and the core slices of cores 2 to 15 reach 16 of 36, 4 of 8, 34 of 42
+  and 118 of 140 branch points in ``make coverage``, because Verilator counts
+  every parameter specialization apart and only the eight 16-core rows reach
+  them. Those rows neither launch nor write the staging registers. Which
+  points of the register file and core slice copies are missed was not
+  looked at, since the 16-core bench was not built for that work, and no
+  16-core row has been added for them. The 2-core copies reach every
+  reachable point (Top-level verification, Missed points).
+* Seven branch points and two line points of the 2-core and unit benches
+  cannot be reached by a test: two launched-word waits at 2 cores, the
+  framing state's ``default`` item, the two arms of the ``DropStale`` select
+  and the answer rewrite under ``!DropStale`` of the cross-domain responder,
+  the node-0 verdict arm in the node copies of index 1 and 17, and the tile
+  controller's request limit. Each reason is in Top-level verification,
+  Missed points. The ``default`` item carries no exclusion pragma yet, so it
+  counts in the figures.

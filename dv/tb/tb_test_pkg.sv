@@ -932,6 +932,7 @@ package tb_test_pkg;
     `include "tb_epoch_tests.svh"
     `include "tb_tile_fault_tests.svh"
     `include "tb_tile_state_tests.svh"
+    `include "tb_cover_tests.svh"
 
     task run_test();
       case (test_name)
@@ -998,6 +999,11 @@ package tb_test_pkg;
         "drain_ack_lost_permit": test_drain_ack_lost_permit();
         "tile_rst_ack_stray": test_tile_rst_ack_stray();
         "occ_ack_stray": test_occ_ack_stray();
+        "byte_fields": test_byte_fields();
+        "launch_backpressure": test_launch_backpressure();
+        "join_withdrawn": test_join_withdrawn();
+        "quiesce_timeout": test_quiesce_timeout();
+        "lbist_tile_refused": test_lbist_tile_refused();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
