@@ -53,6 +53,29 @@ interface apb_master #(
     end
   end
 
+  // next transfer, for the process that drives its setup phase
+  bit          next_write;
+  logic [12:0] next_addr;
+  logic [31:0] next_wdata;
+  event        setup_start;
+
+  // The setup phase is written by a process of the interface, not by the
+  // caller. Verilator commits a nonblocking write from a process that a wait
+  // on a class member woke (a request server) only at the next pclk_i edge,
+  // after the design has sampled psel, so the design would miss the setup
+  // phase.
+  always @(setup_start) begin
+    sel <= 1'b1;
+    enable <= 1'b0;
+    write <= next_write;
+    addr <= next_addr;
+    wdata <= next_write ? next_wdata : 32'hDEAD_BEEF;
+  end
+
+  // every access phase follows a setup phase
+  assert property (@(posedge pclk_i) disable iff (!presetn_i) psel && penable |-> $past(psel))
+  else $error("apb master: access phase without a setup phase at the edge before");
+
   // starts the setup phase at once, so the caller picks the pclk_i edge
   task automatic access_now(input bit write_value, input logic [12:0] addr_value,
                             input logic [31:0] wdata_value, output apb_result_t result);
@@ -67,11 +90,10 @@ interface apb_master #(
     result.finish = 0;
     access_preset_falls = preset_falls;
     busy = 1'b1;
-    sel <= 1'b1;
-    enable <= 1'b0;
-    write <= write_value;
-    addr <= addr_value;
-    wdata <= write_value ? wdata_value : 32'hDEAD_BEEF;
+    next_write = write_value;
+    next_addr = addr_value;
+    next_wdata = wdata_value;
+    -> setup_start;
     budget = WaitLimit;
 
     @(posedge pclk_i);
