@@ -24,7 +24,9 @@ Environment
    * - APB
      - the APB master shared with the TAP testbench (``dv/common``), an
        interface with an access task. It drops ``psel_i`` at once when
-       ``presetn_i`` falls, as a master reset with the port would.
+       ``presetn_i`` falls, as a master reset with the port would. Its own
+       assertion fails the test when an access phase does not follow a
+       setup phase.
    * - Stream ingress
      - idle, or a source that sends SYNC words and short packets at the width
        held in ``WIDTH``
@@ -184,4 +186,6 @@ The twelve ``apb_`` rows of the regression list (every test at 20000 and
 2900 ps, seed 1) pass in the simulator (``make test`` with
 ``--only '^apb_'``). Every test also passes with seed 1 at 2000 and 7300 ps,
 and ``first_cycle`` with seeds 1 to 12 at 20000 and 2900 ps. These runs were
-not repeated in Verilator.
+not repeated in Verilator. The twelve ``apb_`` rows of the coverage list (the
+same tests and periods, seed 1) pass in Verilator when the regression runner
+runs them as plain Verilator rows.

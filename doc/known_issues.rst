@@ -6,16 +6,7 @@ Each item names a failing test, a missed target or a feature not yet built, with
 Failing tests
 -------------
 
-One test of the regression list fails, for the reason given.
-
-* ``vl_tap_tie_order``: the tie-order test passes in the simulator
-  (``tap_tie_order``) but fails when the TAP testbench is built with
-  Verilator: the APB read 0.357 ns after the TAP write reads the
-  old value (0x3f3) where the register section's order gives the TAP's value
-  (0xd77). The test places the two requests a fraction of a nanosecond apart
-  on two unrelated clocks, so the two simulators may order the edges
-  differently. The cause is not yet found. The coverage list leaves this test
-  out until it is, because a failed run stops the coverage figures.
+No test of the regression list fails at present.
 
 Targets not met
 ---------------

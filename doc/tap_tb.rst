@@ -225,14 +225,27 @@ of their own. The tasks of the same names hand them their arguments through
 one request server, which takes one caller at a time and fails the test when
 a second caller comes before the first has its result.
 
+The APB master writes the setup phase of a transfer from a process of its
+own rather than from the caller's. Verilator commits a nonblocking assignment
+made by a process that a wait on a class member has woken, as a request
+server's process is, only at the next ``pclk_i`` edge and after the design
+has sampled ``psel_i`` there. The design then saw no setup phase and took the
+APB request one ``pclk_i`` cycle late, so ``tie_order`` found the TAP access
+first in every tie and every meeting a cycle later, while the simulator, which
+commits the assignment in its own time step, passed. The master's assertion
+on the setup phase now catches such a transfer.
+
 Results
 -------
 
 Every test passes in the simulator with seeds 1 to 4 at the default
 ``pclk_i`` period, and ``fsm`` also with ``+tck_idle_at_power_up`` at the
-same seeds. The eight ``tap_`` rows and the four ``vl_tap_`` rows of the
-regression list pass (seed 1, ``make test`` with ``--only``). Other
-``pclk_i`` periods and the random two-state start were not run on this tree.
+same seeds. The eight ``tap_`` rows and the five ``vl_tap_`` rows of the
+regression list pass (seed 1, ``make test`` with ``--only``), and so do the
+seven ``tap_`` rows of the coverage list when run as plain Verilator rows by
+the regression runner. ``tie_order`` also passes in Verilator with seeds 1 to
+6 and in the coverage build of the coverage list. Other ``pclk_i`` periods and
+the random two-state start were not run on this tree.
 
 .. list-table:: Results
    :header-rows: 1
@@ -248,7 +261,7 @@ regression list pass (seed 1, ``make test`` with ``--only``). Other
    * - ``idcode_bypass``
      - 3,370
      - pass
-     - not run
+     - pass
    * - ``registers``
      - 142,745
      - pass
@@ -260,11 +273,11 @@ regression list pass (seed 1, ``make test`` with ``--only``). Other
    * - ``tie_order``
      - 6,357
      - pass
-     - not run
+     - pass
    * - ``trst_access``
      - 5,971
      - pass
-     - not run
+     - pass
    * - ``bus_reset_access``
      - 32,069
      - pass
