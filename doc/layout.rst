@@ -117,6 +117,16 @@ Flow settings
 it cannot parse, and on any unrouted net, router DRC violation or negative
 setup or hold slack at either corner.
 
+The sign-off script also asks the timer, for every port but the three clocks,
+for a timed path at the maximum and at the minimum delay (from an input, to
+an output). A port whose minimum or maximum delay is missing has no such
+path and fails the run. Twelve ports are left out and counted apart, because
+the constraints leave them untimed on purpose: the tile acknowledges and the
+``rst_ni``, ``tile_ctl_rst_ni`` and ``trst_ni`` inputs enter synchronizers,
+and ``penable_i`` reaches no register, because the APB port starts a transfer
+on ``psel_i`` and checks ``penable_i`` only by an assertion. Their delays are
+set in the constraints all the same.
+
 Results
 -------
 

@@ -13,7 +13,8 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CORNER_FIGURES = ("setup_worst_slack_ps", "setup_total_negative_ps",
                   "hold_worst_slack_ps", "hold_total_negative_ps")
-COUNTS = ("cells", "physical_cells", "signal_nets", "unrouted_nets")
+COUNTS = ("cells", "physical_cells", "signal_nets", "unrouted_nets", "ports", "ports_untimed", "ports_without_max_delay",
+          "ports_without_min_delay")
 
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
 CORNER_LINE = re.compile(rf"^(\w+) (\w+) ({NUMBER})$")
@@ -86,6 +87,14 @@ def main():
         misses.append(f"{figures['unrouted_nets']} unrouted nets")
     if violations != 0:
         misses.append(f"{violations} router DRC violations")
+    print(f"{'ports':<28} {figures['ports']}")
+    print(f"{'ports_untimed':<28} {figures['ports_untimed']}")
+    for name in ("ports_without_max_delay", "ports_without_min_delay"):
+        print(f"{name:<28} {figures[name]}")
+        if figures[name] != 0:
+            misses.append(f"{figures[name]} {name.replace('_', ' ')}")
+    if figures["ports"] == 0:
+        misses.append("no port checked for its delays")
     for corner in CORNERS:
         for name in CORNER_FIGURES:
             value = figures[(name, corner)]

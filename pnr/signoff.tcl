@@ -43,6 +43,50 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $signoff "signal_nets $signal_nets"
 puts $signoff "unrouted_nets $unrouted"
+# Every port but the clocks must start or end a timed path at both the
+# maximum and the minimum delay, which it does only with both delays set.
+# The constraints leave the tile acknowledges and the reset inputs untimed,
+# because each enters a synchronizer, and penable_i reaches no register,
+# because the APB port takes the access phase from its own state. Those are
+# counted apart.
+set clock_ports {clk_i pclk_i tck_i}
+set untimed_ports {drain_ack_i* iso_ack_i* occ_ack_i* tile_rst_ack_i* rst_ni tile_ctl_rst_ni trst_ni
+  penable_i}
+set ports 0
+set untimed 0
+set no_max 0
+set no_min 0
+foreach {side group} [list -from [all_inputs] -to [all_outputs]] {
+  foreach port $group {
+    set name [get_full_name $port]
+    if {$name in $clock_ports} {
+      continue
+    }
+    set listed 0
+    foreach pattern $untimed_ports {
+      if {[string match $pattern $name]} {
+        set listed 1
+      }
+    }
+    if {$listed} {
+      incr untimed
+      continue
+    }
+    incr ports
+    if {[llength [find_timing_paths $side $port -path_delay max]] == 0} {
+      puts "port without a timed maximum delay: $name"
+      incr no_max
+    }
+    if {[llength [find_timing_paths $side $port -path_delay min]] == 0} {
+      puts "port without a timed minimum delay: $name"
+      incr no_min
+    }
+  }
+}
+puts $signoff "ports $ports"
+puts $signoff "ports_untimed $untimed"
+puts $signoff "ports_without_max_delay $no_max"
+puts $signoff "ports_without_min_delay $no_min"
 close $signoff
 
 # the routed netlist without fill, decap and tap cells, for the equivalence check
