@@ -3,10 +3,17 @@ APB and reset testbench
 
 The testbench ``tb_apb`` checks register access through the APB port and the
 reset of each clock domain alone, at the ports of ``cpn_top`` with
-``NumCores`` = 2. Its expected values come from its own register model, which
-is written from the Registers section and knows nothing of the design's
-internals. It is kept apart from the top-level testbench and is built from the
-file list ``dv/apb/apb.f``, read from the repository root.
+``NumCores`` = 2. Its expected values come from a register model, which is
+written from the Registers section and knows nothing of the design's
+internals. The model and the harness around ``cpn_top`` (clocks, tile
+handshakes and the APB master) are shared with the TAP testbench
+(``dv/common``). The testbench is kept apart from the top-level testbench and
+is built from the file list ``dv/apb/apb.f``, read from the repository root.
+
+The register model holds every register that the two testbenches reach. The
+staging group is mapped in it but not modelled, and neither testbench
+accesses it. No LBIST run or diagnosis is started, so the LBIST run registers
+and masks are plain storage and no write is refused for ownership.
 
 Environment
 -----------

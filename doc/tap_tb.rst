@@ -3,12 +3,14 @@ TAP testbench
 
 The testbench ``tb_tap`` checks the test access port at the ports of
 ``cpn_top`` with ``NumCores`` = 2. A JTAG host built from tasks and the APB
-master shared with the APB testbench drive the block, and the expected values come from two models of its
-own: a model of the TAP controller with its instruction and data registers,
-written from IEEE 1149.1 and the Test access port chapter, and a register
-model written from the Registers chapter. Neither knows anything of the
-design's internals. The testbench is built from the file list
-``dv/tap/tap.f``, read from the repository root.
+master drive the block, and the expected values come from two models: a model
+of the TAP controller with its instruction and data registers, written from
+IEEE 1149.1 and the Test access port chapter, and the register model written
+from the Registers chapter. Neither knows anything of the design's internals.
+The harness around ``cpn_top`` (clocks, tile handshakes and the APB master)
+and the register model are shared with the APB testbench (``dv/common``). The
+testbench is built from the file list ``dv/tap/tap.f``, read from the
+repository root.
 
 Environment
 -----------
@@ -255,7 +257,7 @@ the random two-state start were not run on this tree.
      - Simulator
      - Verilator
    * - ``fsm``
-     - 11,101
+     - 11,091
      - pass
      - pass
    * - ``idcode_bypass``
@@ -275,7 +277,7 @@ the random two-state start were not run on this tree.
      - pass
      - pass
    * - ``trst_access``
-     - 5,971
+     - 5,975
      - pass
      - pass
    * - ``bus_reset_access``

@@ -549,7 +549,7 @@
     int unsigned during;
     logic [12:0] list[$];
     access_latency(latency);
-    model.mapped_addresses(list);
+    model.mapped_addresses(list, 0);
     during = 0;
     for (int iteration = 0; iteration < 6; iteration++) begin
       logic [12:0] target;

@@ -4,11 +4,10 @@ module tb_apb;
   timeprecision 1ps;
 
   import apb_tb_pkg::*;
+  import reg_model_pkg::*;
 
   localparam int unsigned NumCores = 2;
-  localparam int unsigned Chains = 256;
   localparam realtime ClkPeriod = 2.5;
-  localparam int unsigned AckDelay = 3;
 
   // an access may wait this many pclk cycles, plus every cycle spent in bus reset
   localparam int unsigned AccessLimit = 64;
@@ -21,7 +20,6 @@ module tb_apb;
   // clocks and resets
   logic clk_i;
   logic pclk_i;
-  logic tck_i;
   logic rst_ni;
   logic presetn_i;
   logic tile_ctl_rst_ni;
@@ -35,19 +33,6 @@ module tb_apb;
   logic in_ready;
   logic [31:0] out_data;
   logic out_valid;
-
-  // tiles
-  logic [NumCores-1:0][Chains-1:0] scan_in;
-  logic [NumCores-1:0] scan_en;
-  logic [NumCores-1:0] shift;
-  logic [NumCores-1:0] occ_req;
-  logic [NumCores-1:0] drain_req;
-  logic [NumCores-1:0] iso_req;
-  logic [NumCores-1:0] tile_rst_req;
-  logic [AckDelay-1:0][NumCores-1:0] occ_pipe;
-  logic [AckDelay-1:0][NumCores-1:0] drain_pipe;
-  logic [AckDelay-1:0][NumCores-1:0] iso_pipe;
-  logic [AckDelay-1:0][NumCores-1:0] tile_rst_pipe;
 
   // apb
   logic [31:0] prdata;
@@ -71,96 +56,32 @@ module tb_apb;
   longint unsigned bus_reset_edges;
   realtime bus_reset_rise;
 
-  cpn_top #(
-    .NumCores(NumCores)
-  ) u_dut (
-    .clk_i          (clk_i),
+  tb_harness #(
+    .NumCores    (NumCores),
+    .ClkPeriod   (ClkPeriod),
+    .ApbWaitLimit(AccessLimit)
+  ) u_harness (
+    .clk_o          (clk_i),
+    .pclk_o         (pclk_i),
+    .pclk_period_o  (pclk_period),
     .rst_ni         (rst_ni),
+    .presetn_i      (presetn_i),
     .tile_ctl_rst_ni(tile_ctl_rst_ni),
+    .trst_ni        (trst_ni),
+    .bench_rst_ni   (bench_rst_n),
     .in_data_i      (in_data),
     .in_valid_i     (in_valid),
     .in_ready_o     (in_ready),
     .out_data_o     (out_data),
     .out_valid_o    (out_valid),
-    .out_ready_i    (1'b1),
-    .scan_in_o      (scan_in),
-    .scan_out_i     ('0),
-    .scan_en_o      (scan_en),
-    .shift_o        (shift),
-    .occ_req_o      (occ_req),
-    .occ_ack_i      (occ_pipe[AckDelay-1]),
-    .drain_req_o    (drain_req),
-    .drain_ack_i    (drain_pipe[AckDelay-1]),
-    .iso_req_o      (iso_req),
-    .iso_ack_i      (iso_pipe[AckDelay-1]),
-    .tile_rst_req_o (tile_rst_req),
-    .tile_rst_ack_i (tile_rst_pipe[AckDelay-1]),
-    .pclk_i         (pclk_i),
-    .presetn_i      (presetn_i),
-    .psel_i         (u_apb.psel),
-    .penable_i      (u_apb.penable),
-    .pwrite_i       (u_apb.write),
-    .paddr_i        (u_apb.addr),
-    .pwdata_i       (u_apb.wdata),
     .prdata_o       (prdata),
     .pready_o       (pready),
     .pslverr_o      (pslverr),
-    .tck_i          (tck_i),
-    .trst_ni        (trst_ni),
+    .tck_i          (1'b0),
     .tms_i          (1'b0),
     .tdi_i          (1'b0),
     .tdo_o          (tdo),
     .irq_o          (irq)
-  );
-
-  // clocks
-  initial begin
-    clk_i = 1'b0;
-    forever #(ClkPeriod / 2) clk_i = ~clk_i;
-  end
-
-  initial begin
-    int unsigned period_ps;
-    int unsigned phase_ps;
-    if (!$value$plusargs("pclk_ps=%d", period_ps)) period_ps = 20000;
-    phase_ps = 37 + $urandom_range(period_ps - 1);
-    pclk_period = period_ps * 1ps;
-    pclk_i = 1'b0;
-    #(phase_ps * 1ps);
-    forever begin
-      pclk_i = 1'b1;
-      #((period_ps / 2) * 1ps);
-      pclk_i = 1'b0;
-      #((period_ps - period_ps / 2) * 1ps);
-    end
-  end
-
-  assign tck_i = 1'b0;
-
-  // tiles acknowledge each request a few cycles later
-  always_ff @(posedge clk_i or negedge bench_rst_n) begin
-    if (!bench_rst_n) begin
-      occ_pipe <= '0;
-      drain_pipe <= '0;
-      iso_pipe <= '0;
-      tile_rst_pipe <= '0;
-    end else begin
-      occ_pipe <= {occ_pipe[AckDelay-2:0], occ_req};
-      drain_pipe <= {drain_pipe[AckDelay-2:0], drain_req};
-      iso_pipe <= {iso_pipe[AckDelay-2:0], iso_req};
-      tile_rst_pipe <= {tile_rst_pipe[AckDelay-2:0], tile_rst_req};
-    end
-  end
-
-  apb_master #(
-    .WaitLimit(AccessLimit)
-  ) u_apb (
-    .pclk_i   (pclk_i),
-    .presetn_i(presetn_i),
-    .prdata_i (prdata),
-    .pready_i (pready),
-    .pslverr_i(pslverr),
-    .hold_i   (!rst_ni)
   );
 
   always @(posedge rst_ni) bus_reset_rise = $realtime;
@@ -323,7 +244,8 @@ module tb_apb;
   else note_failure("pready high while presetn_i is low");
 
   assert property (@(posedge pclk_i) disable iff (!presetn_i)
-                   (u_apb.psel && u_apb.penable && pready && (pslverr || u_apb.write)) |-> prdata == '0)
+                   (u_harness.u_apb.psel && u_harness.u_apb.penable && pready &&
+                    (pslverr || u_harness.u_apb.write)) |-> prdata == '0)
   else note_failure("prdata not zero on a write or an error");
 
   // The ingress is in reset from the third clk_i edge after rst_ni falls until
@@ -337,7 +259,7 @@ module tb_apb;
   // apb master
   task automatic apb_access_now(input bit write, input logic [12:0] addr,
                                 input logic [31:0] wdata, output result_t result);
-    u_apb.access_now(write, addr, wdata, result);
+    u_harness.u_apb.access_now(write, addr, wdata, result);
     if (result.hung) begin
       abort_test($sformatf({"access to 0x%03h hung: no pready after %0d pclk cycles, ",
                             "%0.1f ns after rst_ni rose"},
@@ -358,7 +280,7 @@ module tb_apb;
     logic error;
     apb_access(write, addr, wdata, result);
     check(!result.cut, $sformatf("access to 0x%03h cut without a reset", addr));
-    error = model.expect_error(write, addr, wdata);
+    error = model.error(write, addr, wdata);
     check(result.error === error,
           $sformatf("%s 0x%03h data 0x%08h: pslverr %b, expected %b", write ? "write" : "read", addr,
                     wdata, result.error, error));
@@ -384,7 +306,7 @@ module tb_apb;
 
   task automatic check_all_registers();
     logic [12:0] list[$];
-    model.mapped_addresses(list);
+    model.mapped_addresses(list, 0);
     foreach (list[i]) read_reg(list[i]);
   endtask
 
@@ -425,7 +347,7 @@ module tb_apb;
     tile_ctl_rst_ni = 1'b0;
     trst_ni = 1'b0;
     repeat (8) @(posedge clk_i);
-    $asserton(0, u_dut);
+    $asserton(0, u_harness.u_dut);
     repeat (4) @(posedge pclk_i);
     #($urandom_range(999) * 1ps);
     rst_ni = 1'b1;
@@ -525,7 +447,7 @@ module tb_apb;
     model = new(NumCores);
     // Assertions of the design are held off until its reset synchronizers have
     // taken the power-up reset, because its state is unknown before that.
-    $assertoff(0, u_dut);
+    $assertoff(0, u_harness.u_dut);
     bench_rst_n = 1'b0;
     rst_ni = 1'b0;
     presetn_i = 1'b0;

@@ -4,11 +4,10 @@ module tb_tap;
   timeprecision 1ps;
 
   import tap_tb_pkg::*;
+  import reg_model_pkg::*;
 
   localparam int unsigned NumCores = 2;
-  localparam int unsigned Chains = 256;
   localparam realtime ClkPeriod = 2.5;
-  localparam int unsigned AckDelay = 3;
 
   // rising edges of tck from a launch to a capture that must read BUSY low
   localparam int unsigned IdleEdges = 8;
@@ -34,19 +33,6 @@ module tb_tap;
   logic bench_rst_n;
   realtime pclk_period;
   realtime tck_period;
-
-  // tiles
-  logic [NumCores-1:0][Chains-1:0] scan_in;
-  logic [NumCores-1:0] scan_en;
-  logic [NumCores-1:0] shift;
-  logic [NumCores-1:0] occ_req;
-  logic [NumCores-1:0] drain_req;
-  logic [NumCores-1:0] iso_req;
-  logic [NumCores-1:0] tile_rst_req;
-  logic [AckDelay-1:0][NumCores-1:0] occ_pipe;
-  logic [AckDelay-1:0][NumCores-1:0] drain_pipe;
-  logic [AckDelay-1:0][NumCores-1:0] iso_pipe;
-  logic [AckDelay-1:0][NumCores-1:0] tile_rst_pipe;
 
   // stream
   logic in_ready;
@@ -80,95 +66,33 @@ module tb_tap;
   tap_model tap;
   reg_model regs;
 
-  cpn_top #(
-    .NumCores(NumCores)
-  ) u_dut (
-    .clk_i          (clk_i),
+  tb_harness #(
+    .NumCores    (NumCores),
+    .ClkPeriod   (ClkPeriod),
+    .ApbWaitLimit(ApbLimit)
+  ) u_harness (
+    .clk_o          (clk_i),
+    .pclk_o         (pclk_i),
+    .pclk_period_o  (pclk_period),
     .rst_ni         (rst_ni),
+    .presetn_i      (presetn_i),
     .tile_ctl_rst_ni(tile_ctl_rst_ni),
+    .trst_ni        (trst_ni),
+    .bench_rst_ni   (bench_rst_n),
     .in_data_i      ('0),
     .in_valid_i     (1'b0),
     .in_ready_o     (in_ready),
     .out_data_o     (out_data),
     .out_valid_o    (out_valid),
-    .out_ready_i    (1'b1),
-    .scan_in_o      (scan_in),
-    .scan_out_i     ('0),
-    .scan_en_o      (scan_en),
-    .shift_o        (shift),
-    .occ_req_o      (occ_req),
-    .occ_ack_i      (occ_pipe[AckDelay-1]),
-    .drain_req_o    (drain_req),
-    .drain_ack_i    (drain_pipe[AckDelay-1]),
-    .iso_req_o      (iso_req),
-    .iso_ack_i      (iso_pipe[AckDelay-1]),
-    .tile_rst_req_o (tile_rst_req),
-    .tile_rst_ack_i (tile_rst_pipe[AckDelay-1]),
-    .pclk_i         (pclk_i),
-    .presetn_i      (presetn_i),
-    .psel_i         (u_apb.psel),
-    .penable_i      (u_apb.penable),
-    .pwrite_i       (u_apb.write),
-    .paddr_i        (u_apb.addr),
-    .pwdata_i       (u_apb.wdata),
     .prdata_o       (prdata),
     .pready_o       (pready),
     .pslverr_o      (pslverr),
     .tck_i          (tck_i),
-    .trst_ni        (trst_ni),
     .tms_i          (tms),
     .tdi_i          (tdi),
     .tdo_o          (tdo),
     .irq_o          (irq)
   );
-
-  // clocks
-  initial begin
-    clk_i = 1'b0;
-    forever #(ClkPeriod / 2) clk_i = ~clk_i;
-  end
-
-  initial begin
-    int unsigned period_ps;
-    int unsigned phase_ps;
-    if (!$value$plusargs("pclk_ps=%d", period_ps)) period_ps = 20000;
-    phase_ps = 37 + $urandom_range(period_ps - 1);
-    pclk_period = period_ps * 1ps;
-    pclk_i = 1'b0;
-    #(phase_ps * 1ps);
-    forever begin
-      pclk_i = 1'b1;
-      #((period_ps / 2) * 1ps);
-      pclk_i = 1'b0;
-      #((period_ps - period_ps / 2) * 1ps);
-    end
-  end
-
-  apb_master #(
-    .WaitLimit(ApbLimit)
-  ) u_apb (
-    .pclk_i   (pclk_i),
-    .presetn_i(presetn_i),
-    .prdata_i (prdata),
-    .pready_i (pready),
-    .pslverr_i(pslverr),
-    .hold_i   (!rst_ni)
-  );
-
-  // tiles acknowledge each request a few cycles later
-  always_ff @(posedge clk_i or negedge bench_rst_n) begin
-    if (!bench_rst_n) begin
-      occ_pipe <= '0;
-      drain_pipe <= '0;
-      iso_pipe <= '0;
-      tile_rst_pipe <= '0;
-    end else begin
-      occ_pipe <= {occ_pipe[AckDelay-2:0], occ_req};
-      drain_pipe <= {drain_pipe[AckDelay-2:0], drain_req};
-      iso_pipe <= {iso_pipe[AckDelay-2:0], iso_req};
-      tile_rst_pipe <= {tile_rst_pipe[AckDelay-2:0], tile_rst_req};
-    end
-  end
 
   // checks
   function automatic void note_failure(string what);
@@ -292,7 +216,7 @@ module tb_tap;
   task automatic apb_access_body(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
                                  output logic [31:0] rdata, output logic error);
     apb_master_pkg::apb_result_t result;
-    u_apb.access_now(write, addr, wdata, result);
+    u_harness.u_apb.access_now(write, addr, wdata, result);
     if (result.hung) abort_test($sformatf("apb access to 0x%03h hung", addr));
     rdata = result.rdata;
     error = result.error;
@@ -477,7 +401,7 @@ module tb_tap;
     // power-up in silicon. The fall from X is an edge, so every flop with an
     // asynchronous reset takes its reset value at once, also behind the TAP's
     // reset synchronizer and with TCK stopped.
-    $assertoff(0, u_dut);
+    $assertoff(0, u_harness.u_dut);
     #1ps;
     rst_ni = 1'b0;
     presetn_i = 1'b0;
@@ -502,7 +426,7 @@ module tb_tap;
       end
     join
     check(tdo === 1'b0, $sformatf("tdo_o %b under trst_ni after 8 clk_i cycles", tdo));
-    $asserton(0, u_dut);
+    $asserton(0, u_harness.u_dut);
     tdo_check = 1;
     repeat (4) @(posedge pclk_i);
     #($urandom_range(999) * 1ps);
