@@ -161,3 +161,13 @@ Other weaknesses
   are covered by simulation alone.
 * The lane proof of the ingress covers the gearbox alone, not the port
   register, the framer or the CRC check.
+* In the TAP testbench the busy tasks run behind request servers, whose
+  processes Verilator wakes through a wait on class members. Verilator
+  commits a nonblocking assignment made by such a process only at the next
+  event of the assigned variable's own process, so the shared APB master
+  writes its setup phase from a process of its own, and an assertion in it
+  catches an access phase without a setup phase. A nonblocking assignment
+  added later to a request server's task would meet the same fault. Verilator
+  also warns that the master's ``sel`` and ``enable`` are written by two
+  processes with different timing controls (MULTIDRIVEN). Both testbenches
+  pass with it, and the warning is not waived.
