@@ -163,8 +163,9 @@ Other weaknesses
   register, the framer or the CRC check.
 * In the TAP testbench the busy tasks run behind request servers, whose
   processes Verilator wakes through a wait on class members. Verilator
-  commits a nonblocking assignment made by such a process only at the next
-  event of the assigned variable's own process, so the shared APB master
+  commits a nonblocking assignment made by such a process only when a trigger
+  of another process that writes the same variable fires (for the master's
+  signals the next ``pclk_i`` edge), so the shared APB master
   writes its setup phase from a process of its own, and an assertion in it
   catches an access phase without a setup phase. A nonblocking assignment
   added later to a request server's task would meet the same fault. Verilator
