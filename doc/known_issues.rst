@@ -147,3 +147,14 @@ Other weaknesses
   controller's request limit. Each reason is in Top-level verification,
   Missed points. The ``default`` item carries no exclusion pragma yet, so it
   counts in the figures.
+* In the TAP testbench the busy tasks run behind request servers, whose
+  processes Verilator wakes through a wait on class members. Verilator
+  commits a nonblocking assignment made by such a process only when a trigger
+  of another process that writes the same variable fires (for the master's
+  signals the next ``pclk_i`` edge), so the shared APB master
+  writes its setup phase from a process of its own, and an assertion in it
+  catches an access phase without a setup phase. A nonblocking assignment
+  added later to a request server's task would meet the same fault. Verilator
+  also warns that the master's ``sel`` and ``enable`` are written by two
+  processes with different timing controls (MULTIDRIVEN). Both testbenches
+  pass with it, and the warning is not waived.
