@@ -131,6 +131,12 @@ Other weaknesses
 * A capture refused because the isolation acknowledge is low when it is
   asked for sets the core's fail flag but no status bit of its own, so
   software sees only that the test failed.
+* At power-up the scan port and the tile requests hold their power-up values
+  until the reset has reached their domains on edges of ``clk_i`` (two edges
+  for the scan port, four for the tile requests), so a tile can see scan
+  enable or a request in those first cycles. The tiles are in reset then as
+  well, and the reset synchronizers assert on clock edges by design (Clocks
+  and resets).
 * A test request that waits in Idle or in the release is refused by its own
   wait even when an acknowledge toggles on its own, but with toggling
   acknowledges that is proved only to 72 cycles from reset, and every answer
