@@ -931,6 +931,7 @@ package tb_test_pkg;
 
     `include "tb_epoch_tests.svh"
     `include "tb_tile_fault_tests.svh"
+    `include "tb_probe_tests.svh"
 
     task run_test();
       case (test_name)
@@ -991,6 +992,10 @@ package tb_test_pkg;
         "sweep_tile_ctl_reset_capture": test_capture_reset_sweep(1'b1);
         "iso_ack_drop_shift": test_iso_ack_drop_shift();
         "iso_ack_stuck_join": test_iso_ack_stuck_join();
+        "probe_traffic": test_probe(0);
+        "probe_compare_stall": test_probe(1);
+        "probe_resets": test_probe(2);
+        "probe_settle_race": test_probe_settle_race();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
