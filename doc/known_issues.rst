@@ -6,7 +6,7 @@ Each item names a failing test, a missed target or a feature not yet built, with
 Failing tests
 -------------
 
-One test of the regression list fails, for the reason given.
+These tests of the regression list fail, for the reasons given.
 
 * ``vl_tap_tie_order``: the tie-order test passes in the simulator
   (``tap_tie_order``) but fails when the TAP testbench is built with
@@ -16,6 +16,30 @@ One test of the regression list fails, for the reason given.
   on two unrelated clocks, so the two simulators may order the edges
   differently. The cause is not yet found. The coverage list leaves this test
   out until it is, because a failed run stops the coverage figures.
+
+* ``top_probe_compare_stall_s9_c2``: the stream hangs. After about 36.5 us
+  the tester has sent every word and the egress is ready, but no word leaves
+  the egress again and 492 expected words never come. Both cores hold scan
+  enable high with no shift and no capture request, and the watchdog ends
+  the run. The stimulus is compare traffic with long egress stalls, error
+  packets and ``CORE_SETTLE(0)`` writes beside the traffic. The trigger is not
+  yet reduced. This is a hang, so the block cannot be released with it.
+* ``top_probe_settle_race_c2``: ``CORE_SETTLE`` is written while the core's
+  patterns shift and capture. At the ports every scan enable stretch is at
+  least the smallest settle value in force over it, but the design's own
+  assertions ``SliceSettleBeforeShift``, ``SliceSettleBeforeCapture`` and
+  ``SeqShiftSettledAtPort`` fail when the value changes during a stretch, and
+  the simulator exits with an error. The specification does not say when a
+  new settle value takes effect (Interface, Meeting points). No data
+  corruption or hang was seen in this test.
+* ``top_probe_settle_lower_c2``: fails for the same reason as
+  ``top_probe_settle_race_c2``, with the value lowered from 15 to 2 after a
+  capture request.
+* ``top_probe_traffic_s3_c2``: fails for the same reason as
+  ``top_probe_settle_race_c2``. The test writes ``CORE_SETTLE`` beside its
+  traffic, and its own checks of every egress word, register and chain pass.
+* ``top_probe_compare_stall_s1_c2``: fails for the same reason as
+  ``top_probe_traffic_s3_c2``.
 
 Targets not met
 ---------------

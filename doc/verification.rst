@@ -685,6 +685,79 @@ share tests and no stall cycle is seen.
      - none
      - ``width_change_excluded``
 
+Probe tests
+~~~~~~~~~~~
+
+The probe tests combine stimulus that the tests above apply one at a time.
+Each draws everything from its seed, runs 12 epochs back to back by default
+(``+epochs=N``) and checks every egress word, every tile event and the chains
+against the model. Every fourth epoch the stream is left to go quiet, and the
+chains, ``ERR``, ``EPOCH``, ``STALE_CNT``, ``CRC_CNT``, every ``CORE_STATUS``
+and every diagnosis log are compared with the model before the log is
+cleared. The same checks end the test.
+
+An epoch is one of four layout kinds: an ordinary random layout, the smallest
+(a one-word frame with 8-bit fields on byte boundaries, or one 24-bit compare
+field), the largest (fields of 64 and 240 bits, the last one ending at the
+last bit of a frame of up to 512 words) and one with every core off, applied
+by an empty DATA packet. The bus width changes between packets. The egress
+ready is drawn in bursts between 30 and 100 % with stretches of no ready at
+all, up to 1,500 cycles long (4,000 in ``probe_compare_stall``, set by
+``+max_stall=N``). With the percentage ``+inject=N`` (default 12) each packet
+is preceded by one of: a DATA packet with a frame length one word off, a
+DATA packet of an epoch nobody holds, an empty DATA packet, a width change, or
+a header of no packet type followed by SYNC, which retires the stream layout
+and ends the epoch. With the same percentage a DATA packet carries a bad frame
+CRC, a CONFIG packet is first sent with a bad CRC or a bad check code and then
+again intact, a stale DATA packet follows a new CONFIG packet at once, and a
+``WIDTH`` write is made while a DATA packet is partly through the ingress (the
+rest of the packet keeps the old width).
+
+While the DATA packets flow, an APB process writes and reads back ``IRQ_EN``
+and ``CORE_SETTLE(0)``, reads ``ID`` and ``WIDTH``, and writes an LBIST run
+register of a core that the stream owns, which must be refused and set
+``WRITE_REFUSED``. A TAP process writes and reads back
+``CORE_SETTLE(NumCores-1)``. In a third of the epochs of ``probe_traffic`` the
+new layout comes from the staging registers. ``LAUNCH`` is written while DATA
+packets of the old layout keep arriving, and no CONFIG packet is sent until
+``LAUNCH_STATUS`` is decided. Every packet boundary of that stretch then gives
+the same sets, so the model takes the launched packet at the next boundary it
+sees and predicts ``LAUNCH_STATUS``.
+
+.. list-table:: Probe tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus beyond the common one
+   * - ``probe_traffic``
+     - stream and compare fields, launches beside DATA packets
+   * - ``probe_compare_stall``
+     - compare fields only, random compare masks and X-heavy tiles, longer
+       stalls, no TAP process and no launch
+   * - ``probe_resets``
+     - at most one reset per epoch at a random packet: ``presetn_i`` alone with
+       a write in the first cycle after it, ``trst_ni`` alone with a TAP read
+       right after it (with or without a TAP write cut), ``rst_ni`` alone
+       followed by accesses from the first cycle after it, or
+       ``tile_ctl_rst_ni`` alone, after which the responses of the cores in a
+       test are not predicted until a layout turns them off
+   * - ``probe_settle_race``
+     - ``CORE_SETTLE(0)`` written every 0 to 60 cycles with values from 2 to
+       15 while 12 patterns shift. Each scan enable stretch before a first
+       shift and before a capture request is measured at the ports and must be
+       at least the smallest value in force over the stretch.
+   * - ``probe_settle_lower``
+     - ``CORE_SETTLE(0)`` set to 15, and lowered to 2 between 0 and 40 cycles
+       after each capture request of core 0, then raised again after the first
+       shift, with the same port measurement
+
+Ten seeds of each random probe test were run in the simulator at 2 cores
+(``+epochs=12``, about 20 to 30 s each). Apart from one hang
+(``probe_compare_stall`` seed 9), no egress word, register, chain or tile
+event differed from the model. The failures found, and the seeds kept in the
+regression list, are named in the known-issues list. The probe tests have not
+been run in Verilator.
+
 Running
 -------
 

@@ -39,6 +39,7 @@
     int unsigned probe_settle_short;
 
     task probe_capture_monitor();
+      longint cycle;
       int unsigned low;
       int unsigned high;
       int unsigned low_min;
@@ -54,8 +55,21 @@
       last_enable = 1'b0;
       shifted = 1'b0;
       probe_settle_short = 0;
+      cycle = 0;
       forever begin
         @(posedge vif.clk);
+        if (probe_trace && (cycle % 20000) == 0) begin
+          $display("%0t: queue %0d holding %0b expected %0d busy %0b in %0b/%0b out %0b/%0b ready %0d",
+                   $realtime, tx_queue.size(), tx_holding, model.entries.size(), rx_busy,
+                   vif.in_valid, vif.in_ready, vif.out_valid, vif.out_ready, ready_percent);
+          for (int c = 0; c < num_cores; c++) begin
+            $display("  core %0d: scan_en %b shift %b occ %b/%b drain %b/%b iso %b/%b rst %b, words %0d shifts %0d/%0d",
+                     c, vif.scan_en[c], vif.shift[c], vif.occ_req[c], vif.occ_ack[c],
+                     vif.drain_req[c], vif.drain_ack[c], vif.iso_req[c], vif.iso_ack[c],
+                     vif.tile_rst_req[c], model.core[c].words.size(), tile_shifts[c],
+                     model.core[c].shifts_done);
+          end
+        end
         if (vif.scan_en[0] && !last_enable) begin
           high_min = probe_settle_value;
           shifted = 1'b0;
@@ -78,6 +92,7 @@
           if (high < high_min) probe_settle_short++;
           shifted = 1'b1;
         end
+        cycle++;
         last_request = vif.occ_req[0];
         last_enable = vif.scan_en[0];
         low = vif.scan_en[0] ? 0 : low + 1;
@@ -135,7 +150,8 @@
             if (value < probe_settle_value) probe_settle_value = value;
             apb_write(core_reg(0, CoreSettle), value);
             probe_settle_value = value;
-            if (probe_trace) $display("%0t: CORE_SETTLE(0) written %0d", apb_end_at, value);
+            if (probe_trace) $display("%0t: CORE_SETTLE(0) written %0d, %0d words checked", apb_end_at, value, words_checked);
+          if (probe_trace) $display("%0t: words checked %0d", $realtime, words_checked);
             apb_expect(core_reg(0, CoreSettle), value, 32'hF, "CORE_SETTLE(0) beside traffic");
           end
           2: apb_expect(RegId, 32'hC0E5_0100 | num_cores, 32'hFFFF_FFFF, "ID beside traffic");
@@ -722,6 +738,7 @@
           apb_write(core_reg(0, CoreSettle), value);
           probe_settle_value = value;
           if (probe_trace) $display("%0t: CORE_SETTLE(0) written %0d", apb_end_at, value);
+          if (probe_trace) $display("%0t: words checked %0d", $realtime, words_checked);
           writes++;
           wait_cycles(random_range(0, 60));
         end
@@ -738,4 +755,49 @@
                              probe_settle_short));
       end
       for (int c = 0; c < num_cores; c++) expect_captures(c, 10);
+    endtask
+
+    // CORE_SETTLE(0) lowered from 15 to 2 while scan enable is already high and counting
+    task test_probe_settle_lower();
+      bit done;
+      int unsigned writes;
+      probe_trace = $test$plusargs("trace");
+      fork
+        probe_capture_monitor();
+      join_none
+      ready_percent = 90;
+      start_link();
+      layout_now = spread_layout(4'd1, ModeStream, 1'b0, 32, 0);
+      new_streams(layout_now, 8);
+      probe_settle_value = 15;
+      apb_write(core_reg(0, CoreSettle), 32'd15);
+      send_config(layout_now);
+      send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
+      done = 1'b0;
+      writes = 0;
+      fork
+        begin
+          wait_egress_idle(100000);
+          done = 1'b1;
+        end
+        while (!done) begin
+          @(posedge vif.clk);
+          if (!vif.occ_req[0]) continue;
+          wait_cycles(random_range(0, 40));
+          probe_settle_value = 2;
+          apb_write(core_reg(0, CoreSettle), 32'd2);
+          writes++;
+          while (!done && !vif.shift[0]) @(posedge vif.clk);
+          apb_write(core_reg(0, CoreSettle), 32'd15);
+          probe_settle_value = 15;
+        end
+      join
+      probe_settle_value = 2;
+      apb_write(core_reg(0, CoreSettle), 32'd2);
+      stop_all(4'd2);
+      finish_model();
+      check_registers();
+      $display("%s: %0d settle writes while scan enable was high", test_name, writes);
+      require(writes > 4, "too few writes while scan enable was high");
+      for (int c = 0; c < num_cores; c++) expect_captures(c, 6);
     endtask

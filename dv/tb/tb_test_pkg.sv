@@ -996,6 +996,7 @@ package tb_test_pkg;
         "probe_compare_stall": test_probe(1);
         "probe_resets": test_probe(2);
         "probe_settle_race": test_probe_settle_race();
+        "probe_settle_lower": test_probe_settle_lower();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
