@@ -22,8 +22,10 @@ These tests of the regression list fail, for the reasons given.
   the egress again and 492 expected words never come. Both cores hold scan
   enable high with no shift and no capture request, and the watchdog ends
   the run. The stimulus is compare traffic with long egress stalls, error
-  packets and ``CORE_SETTLE(0)`` writes beside the traffic. The trigger is not
-  yet reduced. This is a hang, so the block cannot be released with it.
+  packets, and ``WIDTH`` writes while a DATA packet is partly through the
+  ingress. The hang stays when every ``CORE_SETTLE`` write of the run is
+  replaced by the reset value (``+settle_fixed``). The trigger is not yet
+  reduced. This is a hang, so the block cannot be released with it.
 * ``top_probe_settle_race_c2``: ``CORE_SETTLE`` is written while the core's
   patterns shift and capture. At the ports every scan enable stretch is at
   least the smallest settle value in force over it, but the design's own

@@ -147,6 +147,9 @@
           end
           1: begin
             value = 32'(random_range(2, 8));
+            // +settle_fixed keeps the draws but writes the reset value, to tell the settle race
+            // apart from other causes of a failure
+            if ($test$plusargs("settle_fixed")) value = 2;
             if (value < probe_settle_value) probe_settle_value = value;
             apb_write(core_reg(0, CoreSettle), value);
             probe_settle_value = value;
@@ -342,6 +345,7 @@
       int unsigned cut;
       int unsigned width;
       cut = random_range(1, packet.size() - 1);
+      if (probe_trace) $display("%0t: WIDTH written after word %0d of %0d", $realtime, cut, packet.size());
       foreach (packet[i]) begin
         if (i < cut) head.push_back(packet[i]);
         else tail.push_back(packet[i]);
@@ -611,6 +615,7 @@
           if (count > frames) count = frames;
           roll = $urandom % 100;
           if (packets > 0 && roll < inject) begin
+            if (probe_trace) $display("%0t: error packet next, queue %0d", $realtime, tx_queue.size());
             case ($urandom % 5)
               0: begin
                 probe_injected[InjectLength]++;
@@ -653,6 +658,11 @@
           data_packet(packet, next.epoch, next.frame_words, payload,
                       (roll < inject) ? int'($urandom % count) : -1);
           if (roll < inject) probe_injected[InjectCrc]++;
+          if (probe_trace) begin
+            $display("%0t: DATA %h, %0d frames of %0d words, width %0d, bad crc %0b, queue %0d",
+                     $realtime, next.epoch, count, next.frame_words, current_width, roll < inject,
+                     tx_queue.size());
+          end
           if (($urandom % 100) < inject) probe_split_width(packet);
           else send_words(packet);
           frames -= count;
