@@ -42,6 +42,8 @@ These tests of the regression list fail, for the reasons given.
   traffic, and its own checks of every egress word, register and chain pass.
 * ``top_probe_compare_stall_s1_c2``: fails for the same reason as
   ``top_probe_traffic_s3_c2``.
+* ``top_probe_resets_s9_c2``: fails for the same reason as
+  ``top_probe_traffic_s3_c2``.
 
 Targets not met
 ---------------

@@ -82,14 +82,15 @@
             $display("%0t: core 0 capture request after %0d cycles of scan enable low, settle at least %0d",
                      $realtime, low, low_min);
           end
-          if (low < low_min) probe_settle_short++;
+          // the random start state may show a request before the power-up reset
+          if (low < low_min && reset_rise_at > 0) probe_settle_short++;
         end
         if (vif.shift[0] && vif.scan_en[0] && !shifted) begin
           if (probe_trace) begin
             $display("%0t: core 0 first shift after %0d cycles of scan enable high, settle at least %0d",
                      $realtime, high, high_min);
           end
-          if (high < high_min) probe_settle_short++;
+          if (high < high_min && reset_rise_at > 0) probe_settle_short++;
           shifted = 1'b1;
         end
         cycle++;
