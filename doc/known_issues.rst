@@ -17,15 +17,19 @@ These tests of the regression list fail, for the reasons given.
   differently. The cause is not yet found. The coverage list leaves this test
   out until it is, because a failed run stops the coverage figures.
 
-* ``top_probe_compare_stall_s9_c2``: the stream hangs. After about 36.5 us
-  the tester has sent every word and the egress is ready, but no word leaves
-  the egress again and 492 expected words never come. Both cores hold scan
-  enable high with no shift and no capture request, and the watchdog ends
-  the run. The stimulus is compare traffic with long egress stalls, error
-  packets, and ``WIDTH`` writes while a DATA packet is partly through the
-  ingress. The hang stays when every ``CORE_SETTLE`` write of the run is
-  replaced by the reset value (``+settle_fixed``). The trigger is not yet
-  reduced. This is a hang, so the block cannot be released with it.
+* ``top_probe_width_backlog_c2``: a ``WIDTH`` write made once the tester
+  has handed over only the header of a DATA packet (one 32-bit transfer),
+  while the egress is stalled and the block is full, loses the packet. The
+  header never leaves the egress, ``ERR`` bit 0 (``HEADER``) is set, and the
+  ingress discards everything until the next SYNC. The header was taken at
+  the old width, so the specification (Stream and packets, Lanes and width)
+  expects the packet to pass and the new width to apply at the next packet.
+  This is data loss and stops the stream, so the block cannot be released
+  with it.
+* ``top_probe_compare_stall_s9_c2``: the same fault reached by the random
+  compare traffic, with the width written from 32 to 16 bits right behind a
+  DATA header during a long egress stall. The stream stops and the watchdog
+  ends the run.
 * ``top_probe_settle_race_c2``: ``CORE_SETTLE`` is written while the core's
   patterns shift and capture. At the ports every scan enable stretch is at
   least the smallest settle value in force over it, but the design's own

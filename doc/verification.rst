@@ -751,12 +751,34 @@ sees and predicts ``LAUNCH_STATUS``.
        after each capture request of core 0, then raised again after the first
        shift, with the same port measurement
 
+   * - ``probe_width_split``
+     - ``WIDTH`` written while a DATA packet is partly through the ingress,
+       for every pair of widths, with cuts from behind the header to the last
+       word, with and without a bad frame CRC, the egress running
+   * - ``probe_width_backlog``
+     - the same write with the egress held low until the block is full, the
+       tester handing over the packet head while the egress takes two words
+       every 100 cycles. Every other round cuts the packet right behind its
+       header.
+   * - ``probe_width_header``
+     - one such write right behind a DATA header, with the block full or with
+       the egress running (``+from=W``, ``+to=W``, ``+stall=0`` or ``1``)
+
 Ten seeds of each random probe test were run in the simulator at 2 cores
-(``+epochs=12``, about 20 to 30 s each). Apart from one hang
-(``probe_compare_stall`` seed 9), no egress word, register, chain or tile
-event differed from the model. The failures found, and the seeds kept in the
-regression list, are named in the known-issues list. The probe tests have not
-been run in Verilator.
+(``+epochs=12``, about 20 to 30 s each), and one seed each of
+``probe_traffic`` with 30 epochs and ``probe_resets`` with 24. Apart from the
+faults below, no egress word, register, chain or tile event differed from the
+model. A ``WIDTH`` write right behind a DATA header with the block full loses
+the packet and stops the stream (first seen as a hang of
+``probe_compare_stall`` seed 9, reduced to ``probe_width_backlog``). A
+``CORE_SETTLE`` write during a settle count trips the design's own settle
+assertions, in about a third of the random runs. The failing rows are named
+in the known-issues list. The probe tests have not been run in Verilator.
+``+trace`` prints each ``WIDTH`` and ``CORE_SETTLE`` write, each DATA packet,
+the port states every 20,000 cycles and, between ``+trace_from=NS`` and
+``+trace_to=NS``, every egress word checked, and ``+settle_fixed`` writes the
+reset value in place of each random ``CORE_SETTLE`` value without changing
+the random draws.
 
 Running
 -------

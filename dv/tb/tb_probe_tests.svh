@@ -38,8 +38,25 @@
     int unsigned probe_settle_value = 2;
     int unsigned probe_settle_short;
 
+    task probe_trace_registers();
+      bit [31:0] data[6];
+      apb_read(RegErr, data[0]);
+      apb_read(RegEpoch, data[1]);
+      apb_read(RegStaleCount, data[2]);
+      apb_read(RegCrcCount, data[3]);
+      apb_read(core_reg(0, CoreStatus), data[4]);
+      apb_read(core_reg(num_cores - 1, CoreStatus), data[5]);
+      $display("  ERR %h (model %h) EPOCH %h (model %h) STALE_CNT %0d (%0d) CRC_CNT %0d (%0d) CORE_STATUS %h %h",
+               data[0], model.err_register(), data[1], model.epoch_register(), data[2],
+               model.stale_count, data[3], model.crc_count, data[4], data[5]);
+    endtask
+
     task probe_capture_monitor();
       longint cycle;
+      int unsigned last_checked;
+      realtime trace_from;
+      realtime trace_to;
+      int unsigned trace_ns;
       int unsigned low;
       int unsigned high;
       int unsigned low_min;
@@ -56,12 +73,26 @@
       shifted = 1'b0;
       probe_settle_short = 0;
       cycle = 0;
+      last_checked = 0;
+      trace_from = $value$plusargs("trace_from=%d", trace_ns) ? trace_ns * 1.0 : 0.0;
+      trace_to = $value$plusargs("trace_to=%d", trace_ns) ? trace_ns * 1.0 : 0.0;
       forever begin
         @(posedge vif.clk);
+        if (probe_trace && words_checked != last_checked && $realtime >= trace_from &&
+            $realtime <= trace_to) begin
+          $display("%0t: egress %0d checked, next %s", $realtime, words_checked,
+                   model.entries.size() > 0 ? model.entries[0].what : "none");
+        end
+        last_checked = words_checked;
+        if (probe_trace && (cycle % 200) == 0 && model.entries.size() > 0) begin
+          $display("%0t: egress %0d checked, next expected %s, %0d expected", $realtime,
+                   words_checked, model.entries[0].what, model.entries.size());
+        end
         if (probe_trace && (cycle % 20000) == 0) begin
           $display("%0t: queue %0d holding %0b expected %0d busy %0b in %0b/%0b out %0b/%0b ready %0d",
                    $realtime, tx_queue.size(), tx_holding, model.entries.size(), rx_busy,
                    vif.in_valid, vif.in_ready, vif.out_valid, vif.out_ready, ready_percent);
+          if (cycle == 20000 && !probe_regs_running) probe_trace_registers();
           for (int c = 0; c < num_cores; c++) begin
             $display("  core %0d: scan_en %b shift %b occ %b/%b drain %b/%b iso %b/%b rst %b, words %0d shifts %0d/%0d",
                      c, vif.scan_en[c], vif.shift[c], vif.occ_req[c], vif.occ_ack[c],
@@ -620,22 +651,26 @@
             case ($urandom % 5)
               0: begin
                 probe_injected[InjectLength]++;
+                if (probe_trace) $display("%0t: error packet: length", $realtime);
                 bad_length = (next.frame_words > 1 && ($urandom % 2)) ? next.frame_words - 1 :
                              next.frame_words + 1;
                 probe_filler(next.epoch, bad_length, random_range(1, 2));
               end
               1: begin
                 probe_injected[InjectEpoch]++;
+                if (probe_trace) $display("%0t: error packet: unknown epoch", $realtime);
                 other = ((epoch + 4'd3) % 7) + 1;
                 probe_filler(($urandom % 2) ? other : {1'b1, 3'(launch_epoch + 3'd4)},
                              next.frame_words, random_range(1, 2));
               end
               2: begin
                 probe_injected[InjectEmpty]++;
+                if (probe_trace) $display("%0t: error packet: empty", $realtime);
                 send_empty_data(next.epoch, next.frame_words);
               end
               3: begin
                 probe_injected[InjectWidth]++;
+                if (probe_trace) $display("%0t: error packet: width change between packets", $realtime);
                 probe_regs_pause();
                 set_width((current_width == 8) ? 32 : (current_width == 16) ? 8 : 16);
                 probe_regs_start();
@@ -643,6 +678,7 @@
               default: begin
                 // the stream's layout is retired at the SYNC, so the epoch ends here
                 probe_injected[InjectType]++;
+                if (probe_trace) $display("%0t: error packet: unknown type", $realtime);
                 probe_unknown_type();
                 ended = 1'b1;
               end
@@ -811,4 +847,197 @@
       $display("%s: %0d settle writes while scan enable was high", test_name, writes);
       require(writes > 4, "too few writes while scan enable was high");
       for (int c = 0; c < num_cores; c++) expect_captures(c, 6);
+    endtask
+
+    // WIDTH written while a DATA packet is partly through the ingress, for every pair of
+    // widths and cut points from the header alone to the last word, with and without stalls
+    task test_probe_width_split();
+      bit [31:0] payload[$];
+      bit [31:0] packet[$];
+      bit [31:0] head[$];
+      bit [31:0] tail[$];
+      int unsigned widths[3];
+      int unsigned cuts[$];
+      int unsigned to;
+      int unsigned splits;
+      widths = '{8, 16, 32};
+      probe_trace = $test$plusargs("trace");
+      ready_percent = 80;
+      start_link();
+      layout_now = spread_layout(4'd1, ModeStream, 1'b1, 32, 8);
+      layout_now.field[num_cores-1].mode = ModeCompare;
+      layout_now.field[num_cores-1].width = 48;
+      layout_now.frame_words = (layout_now.field[num_cores-1].offset + 48 + 31) / 32;
+      new_streams(layout_now, 6);
+      send_config(layout_now);
+      send_data(layout_now, streams, 2, 2);
+      splits = 0;
+      for (int from = 0; from < 3; from++) begin
+        for (int step = 1; step < 3; step++) begin
+          to = widths[(from + step) % 3];
+          cuts.delete();
+          cuts.push_back(1);
+          cuts.push_back(2);
+          cuts.push_back(layout_now.frame_words + 1);
+          cuts.push_back(layout_now.frame_words + 2);
+          cuts.push_back(2 * (layout_now.frame_words + 1));
+          foreach (cuts[k]) for (int bad = -1; bad < 2; bad++) begin
+            if (current_width != widths[from]) set_width(widths[from]);
+            payload.delete();
+            packet.delete();
+            head.delete();
+            tail.delete();
+            pack_frames(payload, layout_now, num_cores, 2, streams);
+            data_packet(packet, layout_now.epoch, layout_now.frame_words, payload, bad);
+            foreach (packet[i]) begin
+              if (i < cuts[k]) head.push_back(packet[i]);
+              else tail.push_back(packet[i]);
+            end
+            if (k % 2) ready_percent = 0;
+            send_words(head);
+            wait_tx_idle();
+            if (probe_trace) $display("%0t: WIDTH %0d to %0d after word %0d of %0d, bad frame %0d",
+                                      $realtime, current_width, to, cuts[k], packet.size(), bad);
+            apb_write(RegWidth, (to == 8) ? 0 : (to == 16) ? 1 : 2);
+            wait_cycles(random_range(0, 20));
+            send_words(tail);
+            current_width = to;
+            send_data(layout_now, streams, 2, 1);
+            wait_cycles(random_range(0, 200));
+            ready_percent = 80;
+            wait_egress_idle(50000);
+            splits++;
+          end
+        end
+      end
+      set_width(32);
+      stop_all(4'd2);
+      finish_model();
+      check_registers();
+      $display("%s: %0d packets with a width write inside", test_name, splits);
+    endtask
+
+    // WIDTH written once the tester has handed over the head of a packet while the egress
+    // barely moves, so the words before it still wait inside the block
+    task test_probe_width_backlog();
+      bit [31:0] payload[$];
+      bit [31:0] packet[$];
+      bit [31:0] head[$];
+      bit [31:0] tail[$];
+      int unsigned to;
+      int unsigned cut;
+      int unsigned rounds;
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
+      probe_trace = $test$plusargs("trace");
+      ready_percent = 80;
+      start_link();
+      layout_now = spread_layout(4'd1, ModeStream, 1'b0, 32, 0);
+      new_streams(layout_now, 8);
+      send_config(layout_now);
+      send_data(layout_now, streams, 2, 2);
+      wait_egress_idle();
+      for (int round = 0; round < rounds; round++) begin
+        ready_percent = ((round / 2) % 2) ? 0 : 5;
+        send_data(layout_now, streams, random_range(4, 40), random_range(1, 8));
+        payload.delete();
+        packet.delete();
+        head.delete();
+        tail.delete();
+        pack_frames(payload, layout_now, num_cores, 3, streams);
+        data_packet(packet, layout_now.epoch, layout_now.frame_words, payload);
+        // every other round cuts the packet right behind its header
+        cut = (round % 2) ? 1 : random_range(1, packet.size() - 1);
+        foreach (packet[i]) begin
+          if (i < cut) head.push_back(packet[i]);
+          else tail.push_back(packet[i]);
+        end
+        send_words(head);
+        // let the egress take a few words at a time until the head is in, so the block stays full
+        while (tx_queue.size() > 0 || tx_holding) begin
+          wait_cycles(100);
+          if (ready_percent == 0 && (tx_queue.size() > 0 || tx_holding)) begin
+            ready_percent = 100;
+            wait_cycles(2);
+            ready_percent = 0;
+          end
+        end
+        wait_cycles(2);
+        do to = (($urandom % 3) == 0) ? 8 : (($urandom % 2) == 0) ? 16 : 32; while (to == current_width);
+        if (probe_trace) begin
+          $display("%0t: WIDTH %0d to %0d after word %0d of %0d, %0d egress words still expected",
+                   $realtime, current_width, to, cut, packet.size(), model.entries.size());
+        end
+        apb_write(RegWidth, (to == 8) ? 0 : (to == 16) ? 1 : 2);
+        send_words(tail);
+        current_width = to;
+        send_data(layout_now, streams, 2, 1);
+        ready_percent = 80;
+        wait_egress_idle(100000);
+        if (model.entries.size() > 0) begin
+          $display("%0t: round %0d: next expected %s, %0d expected, in_ready %b", $realtime,
+                   round, model.entries[0].what, model.entries.size(), vif.in_ready);
+          probe_trace_registers();
+        end
+      end
+      set_width(32);
+      stop_all(4'd2);
+      finish_model();
+      check_registers();
+    endtask
+
+    // WIDTH written right behind the header of a DATA packet, with the egress stalled so
+    // that the packets before it still wait in the block (+from=W +to=W +stall=0|1)
+    task test_probe_width_header();
+      bit [31:0] payload[$];
+      bit [31:0] packet[$];
+      bit [31:0] head[$];
+      bit [31:0] tail[$];
+      int unsigned from;
+      int unsigned to;
+      int unsigned stall;
+      if (!$value$plusargs("from=%d", from)) from = 32;
+      if (!$value$plusargs("to=%d", to)) to = 8;
+      if (!$value$plusargs("stall=%d", stall)) stall = 1;
+      ready_percent = 80;
+      start_link();
+      layout_now = spread_layout(4'd1, ModeStream, 1'b0, 32, 0);
+      new_streams(layout_now, 4);
+      send_config(layout_now);
+      send_data(layout_now, streams, 2, 2);
+      if (from != 32) set_width(from);
+      wait_egress_idle();
+
+      // a few packets that stay inside the block while the egress is stalled
+      if (stall != 0) ready_percent = 0;
+      send_data(layout_now, streams, (stall != 0) ? 30 : 8, 2);
+      pack_frames(payload, layout_now, num_cores, 2, streams);
+      data_packet(packet, layout_now.epoch, layout_now.frame_words, payload);
+      foreach (packet[i]) begin
+        if (i < 1) head.push_back(packet[i]);
+        else tail.push_back(packet[i]);
+      end
+      send_words(head);
+
+      // the egress takes two words at a time until the header is in, so the block stays full
+      while (tx_queue.size() > 0 || tx_holding) begin
+        wait_cycles(100);
+        if (stall != 0 && (tx_queue.size() > 0 || tx_holding)) begin
+          ready_percent = 100;
+          wait_cycles(2);
+          ready_percent = 0;
+        end
+      end
+      wait_cycles(2);
+      $display("%0t: WIDTH %0d to %0d after the header, %0d egress words still expected",
+               $realtime, current_width, to, model.entries.size());
+      apb_write(RegWidth, (to == 8) ? 0 : (to == 16) ? 1 : 2);
+      send_words(tail);
+      current_width = to;
+      send_data(layout_now, streams, 4, 2);
+      ready_percent = 80;
+      wait_egress_idle(20000);
+      set_width(32);
+      stop_all(4'd2);
+      finish_model();
+      check_registers();
     endtask

@@ -997,6 +997,9 @@ package tb_test_pkg;
         "probe_resets": test_probe(2);
         "probe_settle_race": test_probe_settle_race();
         "probe_settle_lower": test_probe_settle_lower();
+        "probe_width_split": test_probe_width_split();
+        "probe_width_backlog": test_probe_width_backlog();
+        "probe_width_header": test_probe_width_header();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
