@@ -773,8 +773,16 @@ the packet and stops the stream (first seen as a hang of
 ``probe_compare_stall`` seed 9, reduced to ``probe_width_backlog``). A
 ``CORE_SETTLE`` write during a settle count trips the design's own settle
 assertions, in about a third of the random runs. The failing rows are named
-in the known-issues list. The probe tests have not been run in Verilator.
-``+trace`` prints each ``WIDTH`` and ``CORE_SETTLE`` write, each DATA packet,
+in the known-issues list. In Verilator at 2 cores ``probe_traffic``, ``probe_resets`` and
+``probe_width_backlog`` run with seed 1 in the regression (about 7 s each),
+where the draws differ from the simulator's, and pass.
+Three switches widen the random tests without changing what the default
+seeds draw: ``+all_epochs`` takes stream epochs 0 to 7 in turn (1 to 7
+without it), ``+words_max=N`` caps the shift words per core and epoch (140
+by default, so a small value gives epochs of one or two packets), and
+``+slow_tiles`` draws drain acknowledges of up to 600 cycles and isolation
+acknowledges of up to 60 for each tile. ``+trace`` prints each ``WIDTH`` and
+``CORE_SETTLE`` write, each DATA packet,
 the port states every 20,000 cycles and, between ``+trace_from=NS`` and
 ``+trace_to=NS``, every egress word checked, and ``+settle_fixed`` writes the
 reset value in place of each random ``CORE_SETTLE`` value without changing

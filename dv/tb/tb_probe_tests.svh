@@ -288,6 +288,14 @@
       probe_launch_done = 1'b1;
     endtask
 
+    bit probe_all_epochs;
+
+    // stream epochs 1 to 7 in turn, or 0 to 7 with +all_epochs
+    function bit [3:0] probe_next_epoch(bit [3:0] epoch);
+      if (probe_all_epochs) return 4'((epoch + 4'd1) % 8);
+      return (epoch % 7) + 1;
+    endfunction
+
     // layout of one epoch: ordinary, smallest, largest frame or all cores off
     function layout_t probe_layout(bit [3:0] epoch, int unsigned flavor, output int unsigned kind);
       layout_t layout;
@@ -498,7 +506,7 @@
           end
           probe_regs_pause();
           wait_egress_idle(400000);
-          epoch = (epoch % 7) + 1;
+          epoch = probe_next_epoch(epoch);
           stop_all(epoch);
           wait_egress_idle(400000);
           wait_cycles(800);
@@ -529,6 +537,7 @@
       int unsigned count;
       int unsigned roll;
       int unsigned words;
+      int unsigned words_max;
       int unsigned per_frame;
       int unsigned bad_length;
       int unsigned packets_before;
@@ -556,6 +565,17 @@
       foreach (probe_resets[i]) probe_resets[i] = 0;
       foreach (probe_extremes[i]) probe_extremes[i] = 0;
       if (flavor == 1) for (int c = 0; c < num_cores; c++) tile_knobs[c].xheavy = $urandom % 2;
+      probe_all_epochs = $test$plusargs("all_epochs");
+      if (!$value$plusargs("words_max=%d", words_max)) words_max = 140;
+
+      // with +slow_tiles the fabric drains and the power controller isolates slowly
+      if ($test$plusargs("slow_tiles")) begin
+        for (int c = 0; c < num_cores; c++) begin
+          tile_knobs[c].drain_max = random_range(12, 600);
+          tile_knobs[c].iso_max = random_range(10, 60);
+          tile_knobs[c].reset_max = random_range(8, 40);
+        end
+      end
       probe_trace = $test$plusargs("trace");
       fork
         probe_capture_monitor();
@@ -576,7 +596,7 @@
       probe_stall_start();
 
       for (int e = 0; e < epochs; e++) begin
-        epoch = (epoch % 7) + 1;
+        epoch = probe_next_epoch(epoch);
         valid_percent = random_range(50, 100);
         next = probe_layout(epoch, flavor, kind);
         probe_extremes[kind]++;
@@ -594,7 +614,8 @@
           streams[c].words.delete();
           if (flavor == 1) streams[c].compare_mask_percent = random_range(0, 100);
           per_frame = next.field[c].width / word_bits(next.field[c].mode);
-          words = (kind == 2) ? per_frame * random_range(2, 4) : random_range(30, 140);
+          words = (kind == 2) ? per_frame * random_range(2, 4) :
+                  random_range((words_max < 30) ? words_max : 30, words_max);
           streams[c].add_words(words);
         end
         $display("%0t: epoch %0d %h kind %0d frame %0d words%s", $realtime, e, next.epoch, kind,
@@ -652,8 +673,10 @@
               0: begin
                 probe_injected[InjectLength]++;
                 if (probe_trace) $display("%0t: error packet: length", $realtime);
+                // one word off, inside the 1 to 512 words that the header can carry
                 bad_length = (next.frame_words > 1 && ($urandom % 2)) ? next.frame_words - 1 :
                              next.frame_words + 1;
+                if (bad_length > MaxFrameWords) bad_length = MaxFrameWords - 1;
                 probe_filler(next.epoch, bad_length, random_range(1, 2));
               end
               1: begin
@@ -733,13 +756,24 @@
       probe_tap_pause();
       wait_egress_idle(400000);
       check_chains_now("before the cores leave");
-      epoch = (epoch % 7) + 1;
+      epoch = probe_next_epoch(epoch);
       set_width(32);
       stop_all(epoch);
       finish_model();
       check_registers();
       check_loss_registers("end");
       probe_check_diag("end");
+      if (probe_trace) begin
+        $display("%0t: end: model EPOCH %h ERR %h, %0d applies, synced %0b, stop epoch %h",
+                 $realtime, model.epoch_register(), model.err_register(), model.applies,
+                 model.synced, epoch);
+      end
+      for (int c = 0; c < num_cores; c++) begin
+        if (!vif.iso_req[c] && !vif.iso_ack[c] && !vif.drain_req[c] && !vif.scan_en[c]) continue;
+        $display("%0t: core %0d at the end: scan_en %b drain %b/%b iso %b/%b rst %b/%0d, %0d tile resets",
+                 $realtime, c, vif.scan_en[c], vif.drain_req[c], vif.drain_ack[c], vif.iso_req[c],
+                 vif.iso_ack[c], vif.tile_rst_req[c], model.core_on[c], tile_resets[c]);
+      end
       for (int c = 0; c < num_cores; c++) expect_restored(c);
       $display("%s: %0d epochs, kinds %0d %0d %0d %0d, %0d applies, %0d stalls, %0d register and %0d TAP checks, %0d launches, %0d refused run writes, %0d quiet checks",
                test_name, epochs, probe_extremes[0], probe_extremes[1], probe_extremes[2],
