@@ -718,9 +718,12 @@ and ``CORE_SETTLE(0)``, reads ``ID`` and ``WIDTH``, and writes an LBIST run
 register of a core that the stream owns, which must be refused and set
 ``WRITE_REFUSED``. A TAP process writes and reads back
 ``CORE_SETTLE(NumCores-1)``. In a third of the epochs of ``probe_traffic`` the
-new layout comes from the staging registers. ``LAUNCH`` is written while DATA
-packets of the old layout keep arriving, and no CONFIG packet is sent until
-``LAUNCH_STATUS`` is decided. Every packet boundary of that stretch then gives
+new layout comes from the staging registers. Once everything of the old
+layout's apply has left the egress, ``LAUNCH`` is written while DATA packets
+of the old layout keep arriving, and no CONFIG packet is sent until
+``LAUNCH_STATUS`` is decided. The wait is needed because the ingress decides
+a launch against the layouts it has seen itself, which may trail the words
+that the port has already taken. Every packet boundary of that stretch then gives
 the same sets, so the model takes the launched packet at the next boundary it
 sees and predicts ``LAUNCH_STATUS``.
 

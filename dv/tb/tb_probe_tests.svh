@@ -629,6 +629,12 @@
 
         // the new layout, by the stream or by a LAUNCH beside DATA of the old one
         if (use_launch) begin
+          // The ingress decides the launch against the layouts it has seen, which may trail the
+          // words the tester has handed over, so the last layout must have left the egress.
+          while (tx_queue.size() > 0 || tx_holding || model.pending.valid ||
+                 model.entries.size() > 0 || rx_busy) begin
+            @(posedge vif.clk);
+          end
           probe_regs_pause();
           stage_layout(next);
           probe_launch_packet.delete();
