@@ -41,13 +41,11 @@ These tests of the regression list fail, for the reasons given.
 * ``top_probe_settle_lower_c2``: fails for the same reason as
   ``top_probe_settle_race_c2``, with the value lowered from 15 to 2 after a
   capture request.
-* ``top_probe_traffic_s3_c2``: fails for the same reason as
+* ``top_probe_compare_stall_s1_c2``: fails for the same reason as
   ``top_probe_settle_race_c2``. The test writes ``CORE_SETTLE`` beside its
   traffic, and its own checks of every egress word, register and chain pass.
-* ``top_probe_compare_stall_s1_c2``: fails for the same reason as
-  ``top_probe_traffic_s3_c2``.
 * ``top_probe_resets_s9_c2``: fails for the same reason as
-  ``top_probe_traffic_s3_c2``.
+  ``top_probe_compare_stall_s1_c2``.
 
 Targets not met
 ---------------

@@ -778,7 +778,15 @@ the packet and stops the stream (first seen as a hang of
 assertions, in about a third of the random runs. The failing rows are named
 in the known-issues list. In Verilator at 2 cores ``probe_traffic``, ``probe_resets`` and
 ``probe_width_backlog`` run with seed 1 in the regression (about 7 s each),
-where the draws differ from the simulator's, and pass.
+where the draws differ from the simulator's, and pass. Outside the list, 15
+Verilator seeds each of ``probe_traffic``, ``probe_compare_stall`` and
+``probe_resets``, 10 of ``probe_traffic`` and 15 of ``probe_resets`` with
+``+slow_tiles +all_epochs +words_max=24`` and 30 to 40 epochs, and 15 of
+``probe_compare_stall`` with ``+slow_tiles +all_epochs`` and 20 epochs were
+run. Nine of these stopped at the design's settle assertions, and one
+(``probe_compare_stall`` seed 39 with those switches) lost a SYNC word's
+upper half and the stream after a ``WIDTH`` write right behind a DATA header,
+the fault of ``probe_width_backlog``. The others passed.
 Three switches widen the random tests without changing what the default
 seeds draw: ``+all_epochs`` takes stream epochs 0 to 7 in turn (1 to 7
 without it), ``+words_max=N`` caps the shift words per core and epoch (140
