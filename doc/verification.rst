@@ -783,7 +783,7 @@ Verilator seeds each of ``probe_traffic``, ``probe_compare_stall`` and
 ``probe_resets``, 10 of ``probe_traffic`` and 15 of ``probe_resets`` with
 ``+slow_tiles +all_epochs +words_max=24`` and 30 to 40 epochs, and 15 of
 ``probe_compare_stall`` with ``+slow_tiles +all_epochs`` and 20 epochs were
-run. Nine of these stopped at the design's settle assertions, and one
+run. Ten of these stopped at the design's settle assertions, and one
 (``probe_compare_stall`` seed 39 with those switches) lost a SYNC word's
 upper half and the stream after a ``WIDTH`` write right behind a DATA header,
 the fault of ``probe_width_backlog``. The others passed.
