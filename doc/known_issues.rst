@@ -69,11 +69,6 @@ Cover points
 These cover points are not hit by any test of the coverage list, so the
 stimulus they name is not yet tested:
 
-* ``cg_field_span8.cp_span.one``: no test of the coverage list now presents
-  a field that lies within one bus word at 8-bit width (an 8-bit stream field
-  on a byte boundary). The random-layout test drew one with seed 1 before the
-  error-injection change to that test, and seeds 1 to 11 do not now. Fields
-  over two and three bus words at 8-bit width are hit.
 * ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
   for its drain acknowledge.
 * ``cg_reset_tile.reset_state.tile_ctl_x_drain``: no tile-control reset while
