@@ -71,30 +71,14 @@ stimulus they name is not yet tested:
 
 * ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
   for its drain acknowledge.
-* ``cg_reset_tile.reset_state.tile_ctl_x_drain``: no tile-control reset while
-  a tile waits for its drain acknowledge.
-* ``cg_reset_tile.cp_state.drain``: no reset of either domain while a tile
-  waits for its drain acknowledge.
 * ``cg_reset_tile.reset_state.bus_x_isolate``: no bus reset while a tile waits
   for its isolation acknowledge.
-* ``cg_reset_tile.reset_state.tile_ctl_x_isolate``: no tile-control reset
-  while a tile waits for its isolation acknowledge.
-* ``cg_reset_tile.cp_state.isolate``: no reset of either domain while a tile
-  waits for its isolation acknowledge.
 * ``cg_reset_tile.reset_state.bus_x_tile_reset``: no bus reset during a tile
   reset handshake.
-* ``cg_reset_tile.reset_state.tile_ctl_x_tile_reset``: no tile-control reset
-  during a tile reset handshake.
-* ``cg_reset_tile.cp_state.tile_reset``: no reset of either domain during a
-  tile reset handshake.
 * ``cg_reset_tile.reset_state.bus_x_release_isolation``: no bus reset while
   the isolation is released (a tile-control reset there is tested).
 * ``cg_reset_tile.reset_state.bus_x_release_drain``: no bus reset while the
   drain is released after a test.
-* ``cg_reset_tile.reset_state.tile_ctl_x_release_drain``: no tile-control
-  reset while the drain is released after a test.
-* ``cg_reset_tile.cp_state.release_drain``: no reset of either domain while
-  the drain is released after a test.
 
 Mutants
 -------

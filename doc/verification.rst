@@ -792,7 +792,12 @@ seeds draw: ``+all_epochs`` takes stream epochs 0 to 7 in turn (1 to 7
 without it), ``+words_max=N`` caps the shift words per core and epoch (140
 by default, so a small value gives epochs of one or two packets), and
 ``+slow_tiles`` draws drain acknowledges of up to 600 cycles and isolation
-acknowledges of up to 60 for each tile. ``+trace`` prints each ``WIDTH`` and
+acknowledges of up to 60 for each tile. The coverage list runs ``probe_traffic``, ``probe_compare_stall``,
+``probe_resets``, ``probe_width_split`` and ``probe_width_header`` with seed 1,
+and ``probe_resets`` with ``+slow_tiles +all_epochs +words_max=24
++epochs=30`` and seeds 30 and 33, whose tile-control resets fall while a tile
+waits for its drain or isolation acknowledge, in its tile reset handshake and
+while its drain is released. ``+trace`` prints each ``WIDTH`` and
 ``CORE_SETTLE`` write, each DATA packet,
 the port states every 20,000 cycles and, between ``+trace_from=NS`` and
 ``+trace_to=NS``, every egress word checked, and ``+settle_fixed`` writes the
