@@ -447,7 +447,10 @@
     task probe_reset_event(ref bit [3:0] epoch, output int unsigned which);
       bit [31:0] data;
       bit error;
+      int unsigned only;
       which = $urandom % 4;
+      // +reset_only=N keeps the draw but gives reset kind N every time
+      if ($value$plusargs("reset_only=%d", only) && only < 4) which = only;
       probe_resets[which]++;
       $display("%0t: %s reset", $realtime, which == 0 ? "APB" : which == 1 ? "TAP" :
                which == 2 ? "bus" : "tile-control");
