@@ -792,7 +792,9 @@ seeds draw: ``+all_epochs`` takes stream epochs 0 to 7 in turn (1 to 7
 without it), ``+words_max=N`` caps the shift words per core and epoch (140
 by default, so a small value gives epochs of one or two packets), and
 ``+slow_tiles`` draws drain acknowledges of up to 600 cycles and isolation
-acknowledges of up to 60 for each tile. The coverage list runs ``probe_traffic``, ``probe_compare_stall``,
+acknowledges of up to 60 for each tile. In ``probe_resets``,
+``+reset_only=N`` gives reset kind ``N`` every time (0 ``presetn_i``, 1
+``trst_ni``, 2 ``rst_ni``, 3 ``tile_ctl_rst_ni``). The coverage list runs ``probe_traffic``, ``probe_compare_stall``,
 ``probe_resets``, ``probe_width_split`` and ``probe_width_header`` with seed 1,
 and ``probe_resets`` with ``+slow_tiles +all_epochs +words_max=24
 +epochs=30`` and seeds 30 and 33, whose tile-control resets fall while a tile
