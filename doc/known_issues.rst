@@ -69,16 +69,12 @@ Cover points
 These cover points are not hit by any test of the coverage list, so the
 stimulus they name is not yet tested:
 
-* ``cg_reset_tile.reset_state.bus_x_drain``: no bus reset while a tile waits
-  for its drain acknowledge.
 * ``cg_reset_tile.reset_state.bus_x_isolate``: no bus reset while a tile waits
   for its isolation acknowledge.
 * ``cg_reset_tile.reset_state.bus_x_tile_reset``: no bus reset during a tile
   reset handshake.
 * ``cg_reset_tile.reset_state.bus_x_release_isolation``: no bus reset while
   the isolation is released (a tile-control reset there is tested).
-* ``cg_reset_tile.reset_state.bus_x_release_drain``: no bus reset while the
-  drain is released after a test.
 
 Mutants
 -------

@@ -799,7 +799,9 @@ acknowledges of up to 60 for each tile. In ``probe_resets``,
 and ``probe_resets`` with ``+slow_tiles +all_epochs +words_max=24
 +epochs=30`` and seeds 30 and 33, whose tile-control resets fall while a tile
 waits for its drain or isolation acknowledge, in its tile reset handshake and
-while its drain is released. ``+trace`` prints each ``WIDTH`` and
+while its drain is released, and with ``+reset_only=2`` and seeds 50 and 55,
+whose bus resets fall while a tile waits for its drain acknowledge and while
+its drain is released. ``+trace`` prints each ``WIDTH`` and
 ``CORE_SETTLE`` write, each DATA packet,
 the port states every 20,000 cycles and, between ``+trace_from=NS`` and
 ``+trace_to=NS``, every egress word checked, and ``+settle_fixed`` writes the
