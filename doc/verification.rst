@@ -753,7 +753,6 @@ sees and predicts ``LAUNCH_STATUS``.
      - ``CORE_SETTLE(0)`` set to 15, and lowered to 2 between 0 and 40 cycles
        after each capture request of core 0, then raised again after the first
        shift, with the same port measurement
-
    * - ``probe_width_split``
      - ``WIDTH`` written while a DATA packet is partly through the ingress,
        for every pair of widths, with cuts from behind the header to the last
@@ -775,8 +774,10 @@ model. A ``WIDTH`` write right behind a DATA header with the block full loses
 the packet and stops the stream (first seen as a hang of
 ``probe_compare_stall`` seed 9, reduced to ``probe_width_backlog``). A
 ``CORE_SETTLE`` write during a settle count trips the design's own settle
-assertions, in about a third of the random runs. The failing rows are named
-in the known-issues list. In Verilator at 2 cores ``probe_traffic``, ``probe_resets`` and
+assertions, in about a quarter of the random runs. The failing rows are named
+in the known-issues list.
+
+In Verilator at 2 cores ``probe_traffic``, ``probe_resets`` and
 ``probe_width_backlog`` run with seed 1 in the regression (about 7 s each),
 where the draws differ from the simulator's, and pass. Outside the list, 15
 Verilator seeds each of ``probe_traffic``, ``probe_compare_stall`` and
@@ -787,6 +788,7 @@ run. Ten of these stopped at the design's settle assertions, and one
 (``probe_compare_stall`` seed 39 with those switches) lost a SYNC word's
 upper half and the stream after a ``WIDTH`` write right behind a DATA header,
 the fault of ``probe_width_backlog``. The others passed.
+
 Three switches widen the random tests without changing what the default
 seeds draw: ``+all_epochs`` takes stream epochs 0 to 7 in turn (1 to 7
 without it), ``+words_max=N`` caps the shift words per core and epoch (140
@@ -794,15 +796,18 @@ by default, so a small value gives epochs of one or two packets), and
 ``+slow_tiles`` draws drain acknowledges of up to 600 cycles and isolation
 acknowledges of up to 60 for each tile. In ``probe_resets``,
 ``+reset_only=N`` gives reset kind ``N`` every time (0 ``presetn_i``, 1
-``trst_ni``, 2 ``rst_ni``, 3 ``tile_ctl_rst_ni``). The coverage list runs ``probe_traffic``, ``probe_compare_stall``,
+``trst_ni``, 2 ``rst_ni``, 3 ``tile_ctl_rst_ni``).
+
+The coverage list runs ``probe_traffic``, ``probe_compare_stall``,
 ``probe_resets``, ``probe_width_split`` and ``probe_width_header`` with seed 1,
 and ``probe_resets`` with ``+slow_tiles +all_epochs +words_max=24
 +epochs=30`` and seeds 30 and 33, whose tile-control resets fall while a tile
 waits for its drain or isolation acknowledge, in its tile reset handshake and
 while its drain is released, and with ``+reset_only=2`` and seeds 50 and 55,
 whose bus resets fall while a tile waits for its drain acknowledge and while
-its drain is released. ``+trace`` prints each ``WIDTH`` and
-``CORE_SETTLE`` write, each DATA packet,
+its drain is released.
+
+``+trace`` prints each ``WIDTH`` and ``CORE_SETTLE`` write, each DATA packet,
 the port states every 20,000 cycles and, between ``+trace_from=NS`` and
 ``+trace_to=NS``, every egress word checked, and ``+settle_fixed`` writes the
 reset value in place of each random ``CORE_SETTLE`` value without changing
