@@ -791,6 +791,133 @@ it has them.
 
 Each runs in the simulator, and each but ``seq_random_s2`` and
 ``seq_random_s3`` also in Verilator, with the prefix ``vl_``.
+Probe tests
+~~~~~~~~~~~
+
+The probe tests combine stimulus that the tests above apply one at a time.
+Each draws everything from its seed, runs 12 epochs back to back by default
+(``+epochs=N``) and checks every egress word, every tile event and the chains
+against the model. Every fourth epoch the stream is left to go quiet, and the
+chains, ``ERR``, ``EPOCH``, ``STALE_CNT``, ``CRC_CNT``, every ``CORE_STATUS``
+and every diagnosis log are compared with the model before the log is
+cleared. The same checks end the test.
+
+An epoch is one of four layout kinds: an ordinary random layout, the smallest
+(a one-word frame with 8-bit fields on byte boundaries, or one 24-bit compare
+field), the largest (fields of 64 and 240 bits, the last one ending at the
+last bit of a frame of up to 512 words) and one with every core off, applied
+by an empty DATA packet. The bus width changes between packets. The egress
+ready is drawn in bursts between 30 and 100 % with stretches of no ready at
+all, up to 1,500 cycles long (4,000 in ``probe_compare_stall``, set by
+``+max_stall=N``). With the percentage ``+inject=N`` (default 12) each packet
+is preceded by one of: a DATA packet with a frame length one word off, a
+DATA packet of an epoch nobody holds, an empty DATA packet, a width change, or
+a header of no packet type followed by SYNC, which retires the stream layout
+and ends the epoch. With the same percentage a DATA packet carries a bad frame
+CRC, a CONFIG packet is first sent with a bad CRC or a bad check code and then
+again intact, a stale DATA packet follows a new CONFIG packet at once, and a
+``WIDTH`` write is made while a DATA packet is partly through the ingress (the
+rest of the packet keeps the old width).
+
+While the DATA packets flow, an APB process writes and reads back ``IRQ_EN``
+and ``CORE_SETTLE(0)``, reads ``ID`` and ``WIDTH``, and writes an LBIST run
+register of a core that the stream owns, which must be refused and set
+``WRITE_REFUSED``. A TAP process writes and reads back
+``CORE_SETTLE(NumCores-1)``. In a third of the epochs of ``probe_traffic`` the
+new layout comes from the staging registers. Once everything of the old
+layout's apply has left the egress, ``LAUNCH`` is written while DATA packets
+of the old layout keep arriving, and no CONFIG packet is sent until
+``LAUNCH_STATUS`` is decided. The wait is needed because the ingress decides
+a launch against the layouts it has seen itself, which may trail the words
+that the port has already taken. Every packet boundary of that stretch then gives
+the same sets, so the model takes the launched packet at the next boundary it
+sees and predicts ``LAUNCH_STATUS``.
+
+.. list-table:: Probe tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus beyond the common one
+   * - ``probe_traffic``
+     - stream and compare fields, launches beside DATA packets
+   * - ``probe_compare_stall``
+     - compare fields only, random compare masks and X-heavy tiles, longer
+       stalls, no TAP process and no launch
+   * - ``probe_resets``
+     - at most one reset per epoch at a random packet: ``presetn_i`` alone with
+       a write in the first cycle after it, ``trst_ni`` alone with a TAP read
+       right after it (with or without a TAP write cut), ``rst_ni`` alone
+       followed by accesses from the first cycle after it, or
+       ``tile_ctl_rst_ni`` alone, after which the responses of the cores in a
+       test are not predicted until a layout turns them off
+   * - ``probe_settle_race``
+     - ``CORE_SETTLE(0)`` written every 0 to 60 cycles with values from 2 to
+       15 while 12 patterns shift. Each scan enable stretch before a first
+       shift and before a capture request is measured at the ports and must be
+       at least the smallest value in force over the stretch.
+   * - ``probe_settle_lower``
+     - ``CORE_SETTLE(0)`` set to 15, and lowered to 2 between 0 and 40 cycles
+       after each capture request of core 0, then raised again after the first
+       shift, with the same port measurement
+   * - ``probe_width_split``
+     - ``WIDTH`` written while a DATA packet is partly through the ingress,
+       for every pair of widths, with cuts from behind the header to the last
+       word, with and without a bad frame CRC, the egress running
+   * - ``probe_width_backlog``
+     - the same write with the egress held low until the block is full, the
+       tester handing over the packet head while the egress takes two words
+       every 100 cycles. Every other round cuts the packet right behind its
+       header.
+   * - ``probe_width_header``
+     - one such write right behind a DATA header, with the block full or with
+       the egress running (``+from=W``, ``+to=W``, ``+stall=0`` or ``1``)
+
+Ten seeds of each random probe test were run in the simulator at 2 cores
+(``+epochs=12``, about 20 to 30 s each), and one seed each of
+``probe_traffic`` with 30 epochs and ``probe_resets`` with 24. Apart from the
+faults below, no egress word, register, chain or tile event differed from the
+model. A ``WIDTH`` write right behind a DATA header with the block full loses
+the packet and stops the stream (first seen as a hang of
+``probe_compare_stall`` seed 9, reduced to ``probe_width_backlog``). A
+``CORE_SETTLE`` write during a settle count trips the design's own settle
+assertions, in about a quarter of the random runs. The failing rows are named
+in the known-issues list.
+
+In Verilator at 2 cores ``probe_traffic``, ``probe_resets`` and
+``probe_width_backlog`` run with seed 1 in the regression (about 7 s each),
+where the draws differ from the simulator's, and pass. Outside the list, 15
+Verilator seeds each of ``probe_traffic``, ``probe_compare_stall`` and
+``probe_resets``, 10 of ``probe_traffic`` and 15 of ``probe_resets`` with
+``+slow_tiles +all_epochs +words_max=24`` and 30 to 40 epochs, and 15 of
+``probe_compare_stall`` with ``+slow_tiles +all_epochs`` and 20 epochs were
+run. Ten of these stopped at the design's settle assertions, and one
+(``probe_compare_stall`` seed 39 with those switches) lost a SYNC word's
+upper half and the stream after a ``WIDTH`` write right behind a DATA header,
+the fault of ``probe_width_backlog``. The others passed.
+
+Three switches widen the random tests without changing what the default
+seeds draw: ``+all_epochs`` takes stream epochs 0 to 7 in turn (1 to 7
+without it), ``+words_max=N`` caps the shift words per core and epoch (140
+by default, so a small value gives epochs of one or two packets), and
+``+slow_tiles`` draws drain acknowledges of up to 600 cycles and isolation
+acknowledges of up to 60 for each tile. In ``probe_resets``,
+``+reset_only=N`` gives reset kind ``N`` every time (0 ``presetn_i``, 1
+``trst_ni``, 2 ``rst_ni``, 3 ``tile_ctl_rst_ni``).
+
+The coverage list runs ``probe_traffic``, ``probe_compare_stall``,
+``probe_resets``, ``probe_width_split`` and ``probe_width_header`` with seed 1,
+and ``probe_resets`` with ``+slow_tiles +all_epochs +words_max=24
++epochs=30`` and seeds 30 and 33, whose tile-control resets fall while a tile
+waits for its drain or isolation acknowledge, in its tile reset handshake and
+while its drain is released, and with ``+reset_only=2`` and seeds 50 and 55,
+whose bus resets fall while a tile waits for its drain acknowledge and while
+its drain is released.
+
+``+trace`` prints each ``WIDTH`` and ``CORE_SETTLE`` write, each DATA packet,
+the port states every 20,000 cycles and, between ``+trace_from=NS`` and
+``+trace_to=NS``, every egress word checked, and ``+settle_fixed`` writes the
+reset value in place of each random ``CORE_SETTLE`` value without changing
+the random draws.
 
 Running
 -------

@@ -933,6 +933,7 @@ package tb_test_pkg;
     `include "tb_tile_fault_tests.svh"
     `include "tb_tile_state_tests.svh"
     `include "tb_cover_tests.svh"
+    `include "tb_probe_tests.svh"
 
     task run_test();
       case (test_name)
@@ -1004,6 +1005,14 @@ package tb_test_pkg;
         "join_withdrawn": test_join_withdrawn();
         "quiesce_timeout": test_quiesce_timeout();
         "lbist_tile_refused": test_lbist_tile_refused();
+        "probe_traffic": test_probe(0);
+        "probe_compare_stall": test_probe(1);
+        "probe_resets": test_probe(2);
+        "probe_settle_race": test_probe_settle_race();
+        "probe_settle_lower": test_probe_settle_lower();
+        "probe_width_split": test_probe_width_split();
+        "probe_width_backlog": test_probe_width_backlog();
+        "probe_width_header": test_probe_width_header();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();
