@@ -1,9 +1,8 @@
 module tb_tile
   import cpn_model_pkg::*;
   import cpn_tb_pkg::*;
-#(
-  parameter int unsigned Core = 0
-) (
+(
+  input  int unsigned          core_i,
   input  logic                 clk_i,
   input  logic                 rst_ni,
   input  logic                 start_i,
@@ -23,6 +22,11 @@ module tb_tile
 
   timeunit 1ns;
   timeprecision 1ps;
+
+  // The index is a port rather than a parameter, so Verilator builds one tile model for
+  // every core instead of one per index.
+  int unsigned Core;
+  assign Core = core_i;
 
   typedef enum int {
     OccIdle,

@@ -129,9 +129,8 @@ module tb_top
   );
 
   for (genvar c = 0; c < NumCores; c++) begin : g_tile
-    tb_tile #(
-      .Core(c)
-    ) u_tile (
+    tb_tile u_tile (
+      .core_i        (c),
       .clk_i         (bus.clk),
       .rst_ni        (bus.rst_n),
       .start_i       (start),

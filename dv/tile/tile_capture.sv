@@ -106,26 +106,45 @@ module tile_capture #(
 
   localparam x_map_t XMap = build_x_map();
 
-  for (genvar chain = 0; chain < NumChains; chain++) begin : g_chain
-    for (genvar position = 0; position < ChainLength; position++) begin : g_flop
-      localparam int unsigned Self = chain * ChainLength + position;
-      localparam int unsigned Up = chain * ChainLength + (position + ChainLength - 1) % ChainLength;
-      localparam int unsigned Down = chain * ChainLength + (position + 1) % ChainLength;
-      localparam int unsigned Side = ((chain + 1) % NumChains) * ChainLength + position;
-      localparam int unsigned Kind = (3 * chain + position) % 4;
+  localparam int unsigned NumFlops = NumChains * ChainLength;
 
-      if (XMap[chain][position]) begin : g_x
-        assign next_o[Self] = xfill_i[Self];
-      end else if (Kind == 0) begin : g_and_xor
-        assign next_o[Self] = state_i[Self] ^ (state_i[Up] & state_i[Side]);
-      end else if (Kind == 1) begin : g_or_xor
-        assign next_o[Self] = state_i[Down] ^ (state_i[Self] | state_i[Side]);
-      end else if (Kind == 2) begin : g_nand_xnor
-        assign next_o[Self] = ~(state_i[Side] ^ (state_i[Self] & state_i[Down]));
-      end else begin : g_mux_xor
-        assign next_o[Self] = state_i[Up] ^ (state_i[Side] ? state_i[Self] : state_i[Down]);
-      end
+  typedef logic [NumFlops-1:0] flops_t;
+
+  // flops of one gate group, every fourth flop of a chain from an offset of -3 * chain
+  function automatic flops_t group_mask(int unsigned group);
+    flops_t mask;
+    for (int unsigned chain = 0; chain < NumChains; chain++) begin
+      mask[chain*ChainLength+:ChainLength] = {(ChainLength / 4) {4'b0001}}
+          << ((group + 4 - (3 * chain) % 4) % 4);
     end
-  end
+    return mask;
+  endfunction
+
+  localparam flops_t XMask = flops_t'(XMap);
+  localparam flops_t ChainFirst = {NumChains{{(ChainLength - 1) {1'b0}}, 1'b1}};
+  localparam flops_t ChainLast = {NumChains{1'b1, {(ChainLength - 1) {1'b0}}}};
+  localparam flops_t Group0 = group_mask(0);
+  localparam flops_t Group1 = group_mask(1);
+  localparam flops_t Group2 = group_mask(2);
+  localparam flops_t Group3 = group_mask(3);
+
+  flops_t up;
+  flops_t down;
+  flops_t side;
+  flops_t gates;
+
+  // neighbours, wrapping within a chain and from the last chain to the first
+  assign up = ((state_i << 1) & ~ChainFirst) | ((state_i >> (ChainLength - 1)) & ChainFirst);
+  assign down = ((state_i >> 1) & ~ChainLast) | ((state_i << (ChainLength - 1)) & ChainLast);
+  assign side = {state_i[ChainLength-1:0], state_i[NumFlops-1:ChainLength]};
+
+  // The mux carries the consensus term (s & down), so that an unknown select gives the same
+  // result as a per-bit conditional operator in a four-state simulator.
+  assign gates = (Group0 & (state_i ^ (up & side)))
+      | (Group1 & (down ^ (state_i | side)))
+      | (Group2 & ~(side ^ (state_i & down)))
+      | (Group3 & (up ^ ((side & state_i) | (~side & down) | (state_i & down))));
+
+  assign next_o = (XMask & xfill_i) | (~XMask & gates);
 
 endmodule
