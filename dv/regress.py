@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Run the regression list and print `N passed, N failed` as the last line."""
 import argparse
+import fcntl
 import hashlib
+import json
 import os
 import re
 import signal
@@ -20,6 +22,9 @@ KNOWN_ITEM = re.compile(r"^[*-]\s+``([^`]+)``", re.M)
 DEFAULT_LIMIT = 600
 ACTIVE = set()
 BUILD = Path(os.environ.get("CPN_BUILD", "build/regress"))
+BENCH_CONFIG = "dv/tb/bench.vlt"
+# OPT_FAST of the Verilator benches, chosen by build plus run time on two cores
+OPT_FAST = "-O1"
 
 
 def stop(signum, frame):
@@ -89,30 +94,80 @@ def build(row, root, jobs):
             return "simulator commands not set (run through make)"
         command = fill(os.environ["SIM_BUILD"], row, out)
     else:
-        # random initial state at run time needs these at build time
-        # the C++ of the large benches builds at low optimization to keep CI short
-        command = fill("verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique"
-                       " -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'"
-                       f" -j {jobs} -f {{filelist}} --top-module {{top}} {{params}} -Mdir {{build}} -o sim",
-                       row, out)
+        command = fill(verilator_build(jobs), row, out)
     (root / out).mkdir(parents=True, exist_ok=True)
+    if row["kind"] == "sim":
+        rc, _, timed_out, _ = execute(command, root, 3600, log)
+        return f"build error, log {os.path.relpath(log, ROOT)}" if timed_out or rc != 0 else None
+
     # A Verilator bench built from the same command and sources is taken as it
-    # is, because rebuilding the 16-core bench costs minutes.
-    stamp = root / out / "build.stamp"
-    key_text = None
-    if row["kind"] == "verilator":
+    # is, because rebuilding the 16-core bench costs minutes. The lock keeps a
+    # second runner on the same folder from building it at the same time.
+    with open(root / out / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = root / out / "build.stamp"
         key_text = source_digest(root, command)
         if (root / out / "sim").is_file() and stamp.is_file() and stamp.read_text() == key_text:
             log.parent.mkdir(parents=True, exist_ok=True)
             log.write_text(f"$ {command}\nup to date, built from the same sources\n")
             return None
-    stamp.unlink(missing_ok=True)
-    rc, _, timed_out, _ = execute(command, root, 3600, log)
-    if timed_out or rc != 0:
-        return f"build error, log {os.path.relpath(log, ROOT)}"
-    if key_text is not None:
+        stamp.unlink(missing_ok=True)
+        rc, _, timed_out, seconds = execute(command, root, 3600, log)
+        if timed_out or rc != 0:
+            return f"build error, log {os.path.relpath(log, ROOT)}"
         stamp.write_text(key_text)
+        print(f"built {build_key(row)} ({seconds:.0f} s)", flush=True)
     return None
+
+
+def verilator_build(jobs):
+    """Build command of a Verilator bench, with line, branch and user coverage so that
+    the regression, the payload-share runs and the coverage report share one build."""
+    # random initial state at run time needs the x options at build time
+    return ("verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique"
+            " --coverage-line --coverage-user"
+            f" -MAKEFLAGS 'OPT_FAST={OPT_FAST} OPT_SLOW=-O0'"
+            f" -j {jobs} {BENCH_CONFIG} -f {{filelist}} --top-module {{top}} {{params}} -Mdir {{build}} -o sim")
+
+
+def bench_stamp(row, root=ROOT):
+    """Stamp of the built Verilator bench of a row, empty if there is none."""
+    stamp = root / BUILD / build_key(row) / "build.stamp"
+    return stamp.read_text() if stamp.is_file() else ""
+
+
+def run_identity(row, root=ROOT):
+    """What decides the outcome of a Verilator run: the bench, the seed, the arguments
+    and the contents of every file the arguments name."""
+    digest = hashlib.sha256(
+        "\n".join([bench_stamp(row, root), row["top"], row["cores"], row["seed"], row["args"]]).encode())
+    for value in re.findall(r"\+\w+=(\S+)", row["args"]):
+        if (root / value).is_file():
+            digest.update(value.encode())
+            digest.update((root / value).read_bytes())
+    return digest.hexdigest()
+
+
+def coverage_file(row):
+    return BUILD / "dat" / f"{row['name']}.dat"
+
+
+def record_file(row):
+    return BUILD / "dat" / f"{row['name']}.json"
+
+
+def done_runs(root=ROOT):
+    """Verilator runs of this build folder that passed and left a coverage file, by identity."""
+    done = {}
+    for path in sorted((root / BUILD / "dat").glob("*.json")):
+        try:
+            record = json.loads(path.read_text())
+        except (OSError, ValueError):
+            continue
+        data = root / record.get("data", "")
+        if record.get("status") == "pass" and data.is_file() and data.stat().st_size > 0:
+            done[record["identity"]] = record
+    return done
 
 
 def source_digest(root, command):
@@ -154,7 +209,8 @@ def command_for(row, root):
     if row["kind"] == "sim":
         return fill(os.environ["SIM_RUN"], row, out)
     if row["kind"] == "verilator":
-        return f"{out}/sim +verilator+seed+{row['seed']} +verilator+rand+reset+2 {row['args']}"
+        return (f"{out}/sim +verilator+seed+{row['seed']} +verilator+rand+reset+2"
+                f" +verilator+coverage+file+{coverage_file(row)} {row['args']}")
     return f"{sys.executable} {row['filelist']} {row['args']}"
 
 
@@ -171,16 +227,29 @@ def run_rows(rows, root=ROOT, jobs=None, report=print):
         elif row["kind"] != "python":
             groups.setdefault(build_key(row), row)
 
+    # the largest bench starts first
+    order = sorted(groups, key=lambda k: -int(groups[k]["cores"] or 0))
     with ThreadPoolExecutor(jobs) as pool:
-        built = dict(zip(groups, pool.map(lambda r: build(r, root, jobs), groups.values())))
+        built = dict(zip(order, pool.map(lambda k: build(groups[k], root, jobs), order)))
 
     def run_one(row):
         reason = built.get(build_key(row))
         if reason:
             return "build", reason, 0.0
+        if row["kind"] == "verilator":
+            (root / coverage_file(row)).parent.mkdir(parents=True, exist_ok=True)
+            for stale in (record_file(row), coverage_file(row)):
+                (root / stale).unlink(missing_ok=True)
         rc, out, timed_out, seconds = execute(command_for(row, root), root, row["limit"],
                                               root / BUILD / f"{row['name']}.log")
-        return (*judge(row, rc, out, timed_out), seconds)
+        status, reason = judge(row, rc, out, timed_out)
+        # the coverage report takes a passed run from here instead of running it again
+        if row["kind"] == "verilator":
+            record = {"name": row["name"], "identity": run_identity(row, root), "status": status,
+                      "seconds": round(seconds, 1), "data": str(coverage_file(row)),
+                      "log": str(BUILD / f"{row['name']}.log")}
+            (root / record_file(row)).write_text(json.dumps(record) + "\n")
+        return status, reason, seconds
 
     # the first run of a simulator bench fills its compile cache, so it runs alone
     pending = [r for r in rows if r["name"] not in results]
