@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Build the benches with line, branch and user coverage, run a test list,
-report the figures of the RTL under rtl/ and every cover point of the test plan
-by name, and fail below the targets."""
+"""Run a test list on the regression's coverage-built Verilator benches, taking
+the runs the regression has already passed, report the figures of the RTL under
+rtl/ and every cover point of the test plan by name, and fail below the targets."""
 import argparse
 import os
 import re
@@ -59,36 +59,22 @@ def check_exclusions():
     return regions
 
 
-def build(row, out_dir, jobs):
-    key = regress.build_key(row)
-    mdir = out_dir / key
-    params = f"-GNumCores={row['cores']}" if row["cores"] else ""
-    # the regression's Verilator flags and coverage, with the C++ unoptimized because the
-    # 16-core bench compiles for longer than its tests run
-    command = ("verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique"
-               " --coverage-line --coverage-user"
-               " -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0'"
-               f" -j {jobs} -f {row['filelist']} --top-module {row['top']} {params}"
-               f" -Mdir {mdir} -o sim")
-    mdir.mkdir(parents=True, exist_ok=True)
-    rc, _, timed_out, seconds = regress.execute(command, ROOT, 3600, out_dir / f"build-{key}.log")
-    if timed_out or rc != 0:
-        return f"build error, log {out_dir / f'build-{key}.log'}"
-    print(f"built {key} ({seconds:.0f} s)", flush=True)
-    return None
-
-
-def run(row, out_dir):
+def run(row, out_dir, done):
+    """Takes a passed run of the same bench and arguments from the regression, or runs the row."""
+    record = done.get(regress.run_identity(row))
+    if record:
+        reason = f"taken from {record['name']} of the regression, log {record['log']}"
+        return "pass", reason, float(record["seconds"]), ROOT / record["data"]
     key = regress.build_key(row)
     data = out_dir / "dat" / f"{row['name']}.dat"
     data.unlink(missing_ok=True)
-    command = (f"{out_dir / key}/sim +verilator+seed+{row['seed']} +verilator+rand+reset+2"
+    command = (f"{regress.BUILD / key}/sim +verilator+seed+{row['seed']} +verilator+rand+reset+2"
                f" +verilator+coverage+file+{data} {row['args']}")
     rc, out, timed_out, seconds = regress.execute(command, ROOT, row["limit"], out_dir / "logs" / f"{row['name']}.log")
     status, reason = regress.judge(row, rc, out, timed_out)
     if status == "pass" and (not data.is_file() or data.stat().st_size == 0):
         status, reason = "no-coverage", f"no coverage file {data}"
-    return status, reason, seconds
+    return status, reason, seconds, data
 
 
 def read_points(path):
@@ -157,30 +143,36 @@ def main():
     if wrong:
         fail(f"rows not of kind verilator: {' '.join(wrong)}")
 
-    # build every bench once, in parallel
-    # the largest bench starts first
+    # The benches are the regression's, built once with coverage and reused while
+    # their sources are unchanged. The largest bench starts first, and each build
+    # gets every thread, because the front end of a large bench runs on one thread
+    # while the others compile.
     groups = {}
     for row in sorted(rows, key=lambda r: -int(r["cores"] or 0)):
         groups.setdefault(regress.build_key(row), row)
-    # Each build gets every thread, because the front end of a large bench runs on one thread
-    # while the others compile.
     with ThreadPoolExecutor(min(len(groups), args.jobs)) as pool:
-        errors = [e for e in pool.map(lambda r: build(r, out_dir, args.build_jobs or args.jobs), groups.values()) if e]
+        errors = [e for e in pool.map(lambda r: regress.build(r, ROOT, args.build_jobs or args.jobs),
+                                      groups.values()) if e]
     if errors:
         fail("; ".join(errors))
 
-    # run the tests
+    # run what the regression has not run yet, longest limit first
+    done = regress.done_runs()
+    order = sorted(rows, key=lambda r: -r["limit"])
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = dict(zip([r["name"] for r in rows], pool.map(lambda r: run(r, out_dir), rows)))
-    for name, (status, reason, seconds) in results.items():
+        outcome = dict(zip([r["name"] for r in order], pool.map(lambda r: run(r, out_dir, done), order)))
+    results = {r["name"]: outcome[r["name"]] for r in rows}
+    for name, (status, reason, seconds, _) in results.items():
         print(f"{'PASS' if status == 'pass' else 'FAIL'}  {name}  ({seconds:.1f} s)  {reason}".rstrip())
     failed = [n for n, r in results.items() if r[0] != "pass"]
     if failed:
         fail(f"{len(failed)} of {len(rows)} runs failed or left no coverage file: {' '.join(failed)}")
+    taken = [n for n, r in results.items() if r[1].startswith("taken from")]
+    print(f"{len(rows) - len(taken)} runs here, {len(taken)} taken from the regression", flush=True)
 
     # merge, then keep the RTL points
     merged = out_dir / "merged.dat"
-    command = f"verilator_coverage --write {merged} " + " ".join(str(out_dir / "dat" / f"{r['name']}.dat") for r in rows)
+    command = f"verilator_coverage --write {merged} " + " ".join(str(r[3]) for r in results.values())
     result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0 or not merged.is_file():
         fail(f"merge failed: {result.stderr.strip()}")
