@@ -128,23 +128,29 @@ module tile_capture #(
   localparam flops_t Group2 = group_mask(2);
   localparam flops_t Group3 = group_mask(3);
 
-  flops_t up;
-  flops_t down;
-  flops_t side;
-  flops_t gates;
+  // The pulse is a function, so that synthesis leaves no named nets between the
+  // ports and the gates of the netlist that the pattern tool reads.
+  function automatic flops_t capture(flops_t state, flops_t xfill);
+    flops_t up;
+    flops_t down;
+    flops_t side;
+    flops_t gates;
 
-  // neighbours, wrapping within a chain and from the last chain to the first
-  assign up = ((state_i << 1) & ~ChainFirst) | ((state_i >> (ChainLength - 1)) & ChainFirst);
-  assign down = ((state_i >> 1) & ~ChainLast) | ((state_i << (ChainLength - 1)) & ChainLast);
-  assign side = {state_i[ChainLength-1:0], state_i[NumFlops-1:ChainLength]};
+    // neighbours, wrapping within a chain and from the last chain to the first
+    up = ((state << 1) & ~ChainFirst) | ((state >> (ChainLength - 1)) & ChainFirst);
+    down = ((state >> 1) & ~ChainLast) | ((state << (ChainLength - 1)) & ChainLast);
+    side = {state[ChainLength-1:0], state[NumFlops-1:ChainLength]};
 
-  // The mux carries the consensus term (s & down), so that an unknown select gives the same
-  // result as a per-bit conditional operator in a four-state simulator.
-  assign gates = (Group0 & (state_i ^ (up & side)))
-      | (Group1 & (down ^ (state_i | side)))
-      | (Group2 & ~(side ^ (state_i & down)))
-      | (Group3 & (up ^ ((side & state_i) | (~side & down) | (state_i & down))));
+    // The mux carries the consensus term (s & down), so that an unknown select gives the
+    // same result as a per-bit conditional operator in a four-state simulator.
+    gates = (Group0 & (state ^ (up & side)))
+        | (Group1 & (down ^ (state | side)))
+        | (Group2 & ~(side ^ (state & down)))
+        | (Group3 & (up ^ ((side & state) | (~side & down) | (state & down))));
 
-  assign next_o = (XMask & xfill_i) | (~XMask & gates);
+    return (XMask & xfill) | (~XMask & gates);
+  endfunction
+
+  assign next_o = capture(state_i, xfill_i);
 
 endmodule
