@@ -23,8 +23,11 @@ DEFAULT_LIMIT = 600
 ACTIVE = set()
 BUILD = Path(os.environ.get("CPN_BUILD", "build/regress"))
 BENCH_CONFIG = "dv/tb/bench.vlt"
-# OPT_FAST of the Verilator benches, chosen by build plus run time on two cores
-OPT_FAST = "-O1"
+# OPT_FAST of the Verilator benches, chosen by build plus run time on two cores. The
+# top-level benches run long tests, and the unit benches take longer to compile at -O1
+# than all their tests take to run at -O0.
+OPT_FAST = {"tb_top": "-O1"}
+OPT_FAST_OTHER = "-O0"
 
 
 def stop(signum, frame):
@@ -94,7 +97,7 @@ def build(row, root, jobs):
             return "simulator commands not set (run through make)"
         command = fill(os.environ["SIM_BUILD"], row, out)
     else:
-        command = fill(verilator_build(jobs), row, out)
+        command = fill(verilator_build(jobs, row["top"]), row, out)
     (root / out).mkdir(parents=True, exist_ok=True)
     if row["kind"] == "sim":
         rc, _, timed_out, _ = execute(command, root, 3600, log)
@@ -120,13 +123,13 @@ def build(row, root, jobs):
     return None
 
 
-def verilator_build(jobs):
+def verilator_build(jobs, top):
     """Build command of a Verilator bench, with line, branch and user coverage so that
     the regression, the payload-share runs and the coverage report share one build."""
     # random initial state at run time needs the x options at build time
     return ("verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique"
             " --coverage-line --coverage-user"
-            f" -MAKEFLAGS 'OPT_FAST={OPT_FAST} OPT_SLOW=-O0'"
+            f" -MAKEFLAGS 'OPT_FAST={OPT_FAST.get(top, OPT_FAST_OTHER)} OPT_SLOW=-O0'"
             f" -j {jobs} {BENCH_CONFIG} -f {{filelist}} --top-module {{top}} {{params}} -Mdir {{build}} -o sim")
 
 
