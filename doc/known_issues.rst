@@ -20,12 +20,12 @@ One test of the regression list fails, for the reason given.
 Targets not met
 ---------------
 
-* The whole of ``.ci/run`` took 1,905 s on an 8-core machine in its last
-  complete run, against an aim of 30 minutes. The coverage step (1,086 s, with
-  its own 16-core Verilator build) and the simulator regression (738 s) run one
-  after the other and set the time. A run pinned to two cores has not been
-  measured, so the margin to the 120-minute limit on a 2-core machine is not
-  known.
+* The 30-minute aim of ``.ci/run`` on an 8-core machine has not been measured
+  with the present Verilator benches, which share one coverage build between
+  the regression, payload share and coverage steps. A run pinned to two cores of a
+  shared machine took 1,833 s against the 120-minute limit, with the regression
+  at 1,096 s, of which about 540 s went to building the Verilator benches. The
+  unit benches were compiled at ``-O1`` in that run.
 
 Features not yet complete
 -------------------------

@@ -695,28 +695,93 @@ The bench is built from ``dv/tb/tb.f`` with ``tb_top`` as the top module and
 .. code-block:: sh
 
    verilator --binary --timing --assert -Wno-fatal --x-assign unique \
-     --x-initial unique -f dv/tb/tb.f --top-module tb_top -GNumCores=2 \
-     -Mdir build/tb/vl -o sim
+     --x-initial unique dv/tb/bench.vlt -f dv/tb/tb.f --top-module tb_top \
+     -GNumCores=2 -Mdir build/tb/vl -o sim
    build/tb/vl/sim +verilator+seed+1 +verilator+rand+reset+2 +test=smoke
+
+The configuration file ``dv/tb/bench.vlt`` keeps the large units of the design,
+the tile model and its capture function as modules of their own instead of
+letting Verilator flatten them into every instance. The tile model takes its
+core index as a port rather than a parameter, so all tiles share one module,
+and ``tile_capture`` computes the capture function with shifts and masks over
+the whole 8192-bit state rather than one assignment per flop. With these the
+16-core bench of ``make test`` is built from about 62 MB of C++, where the
+flattened bench needed about 307 MB.
 
 Pattern files are written by the pattern tool into a build folder before the
 ``pattern_sets`` test, for example with ``write-set --mode compare
 --mask-reload 1 --patterns 4``. A file whose comment names the X-heavy capture
 function switches that core's tile model to it.
 
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` installs what it uses, writes the pattern sets, and runs lint,
+elaboration, the regression, the 200-pattern payload-share runs, coverage, the
+formal proofs and the mutants. Every step fails CI when it fails. Lint,
+elaboration and coverage count once each, every row of the regression and of
+the payload-share list once, every proof once and every mutant row once, and
+the last line gives the sums as ``N passed, N failed``. ``--jobs N`` sets the
+number of cores it plans for, the number of processors by default.
+
+The regression builds every Verilator bench, so the payload-share and coverage
+steps start after it and find the builds done. The 16-core bench is the only
+large build, and the lock on its folder lets no second build of it start
+beside the first.
+
+.. list-table:: Order of the steps
+   :header-rows: 1
+
+   * - Step
+     - Six cores or more
+     - Fewer cores
+   * - lint, elaboration
+     - side by side, all cores each
+     - one after the other, all cores
+   * - regression
+     - all cores, beside the proofs and the mutants
+     - alone, all cores
+   * - formal proofs
+     - two at a time, beside the regression
+     - two at a time, after coverage
+   * - mutants
+     - half the cores, beside the regression
+     - all cores, last
+   * - payload share
+     - two runs, beside coverage
+     - alone, all cores
+   * - coverage
+     - all cores but two
+     - alone, all cores
+
+On fewer than six cores the steps run one after the other, so that every test
+and every proof keeps a core of its own within its wall-clock limit.
+
 Coverage
 --------
 
 Line and branch coverage of the RTL is measured with Verilator, because the
-simulator counts none. ``make coverage`` builds ``tb_top`` at ``NumCores`` = 2
-and 16, ``tb_node``, ``tb_apb`` and ``tb_tap`` with ``--coverage-line
---coverage-user`` and the flags of the regression's Verilator rows, except
-that the C++ is compiled without optimization (the 16-core bench takes longer
-to compile than its tests take to run). It runs the tests listed in
-``dv/tests/coverage.tsv`` and merges their coverage files with
-``verilator_coverage``. It writes a summary per file, the ten least covered
-files and every cover point with its hit count to ``build/cov/summary.txt``,
-and the annotated sources to ``build/cov/annotated``. CI runs it.
+simulator counts none. Every Verilator bench (``tb_top`` at ``NumCores`` = 2
+and 16, ``tb_node``, ``tb_apb`` and ``tb_tap``) is built once with
+``--coverage-line --coverage-user``, and the regression, ``make
+payload-share`` and ``make coverage`` all run on that build. A bench is
+rebuilt only when its command or a source under ``rtl/``, ``dv/`` or
+``formal/`` changes, and a lock on its build folder keeps two runners from
+building it at the same time. The C++ of ``tb_top`` is compiled at ``-O1``, because
+its tests run three to eight times slower at ``-O0``, which costs more than the
+shorter build saves. The node, APB and TAP benches are compiled at ``-O0``,
+because at ``-O1`` they take longer to compile than all their tests take to
+run.
+
+Every Verilator run of the regression writes its coverage file and a record of
+its bench, seed, arguments, the contents of the pattern files it names, and
+its result. ``make coverage`` takes the passed runs of the regression that
+match a row of ``dv/tests/coverage.tsv`` exactly, runs the other rows, and
+merges all coverage files with ``verilator_coverage``. Run on its own, it
+builds and runs whatever its list needs. It writes a summary per file, the ten
+least covered files and every cover point with its hit count to
+``build/cov/summary.txt``, and the annotated sources to
+``build/cov/annotated``. CI runs it after the regression.
 
 The list holds every top-level test of the regression at 2 and 16 cores
 (the payload share tests over 20 patterns), and every node, APB and TAP bench
@@ -828,7 +893,7 @@ Measured figures
      - 96.0 % (939 of 978 points)
    * - branches
      - at least 90 %
-     - 92.0 % (1,474 of 1,602 points)
+     - 92.4 % (1,480 of 1,602 points)
    * - cover points of the test plan and the RTL
      - every one hit
      - 44 of 58 hit, the other 14 listed in the known-issues list
@@ -884,8 +949,9 @@ words at width 8, both loss events with a set retired, a stale DATA packet
 with the active epoch and another frame length, both LAUNCH refusals at the
 ingress and both refused writes, X-heavy compare captures and capture stalls.
 
-The figures above come from one run of ``.ci/run`` on an 8-core machine, where
-the coverage step took 1,101 s, of which the 16-core build took 413 s.
+The figures above come from one run of ``.ci/run`` pinned to two cores, where
+the coverage step took 168 s. It took 51 of its 98 runs from the regression,
+built only the APB bench and ran the other 47 tests.
 
 Mutants
 -------
