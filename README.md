@@ -1,5 +1,7 @@
 # Coreopsis-PSN
 
+Version 1.0
+
 Coreopsis-PSN is a packetized scan network for a chip of up to 24 cores. One 32-bit test stream enters the bus port, passes one network node per core in a fixed ring order, and leaves through the bus port again. A configuration packet gives every active core a bit offset and a field width within a repeating payload frame, so the fields are packed densely whatever cores take part. Behind each node a core slice expands the core's compressed stimulus into 256 scan chains and compacts the responses, and a tile controller isolates the tile before any scan activity and restores it afterward.
 
 ```
@@ -18,70 +20,91 @@ Coreopsis-PSN is a packetized scan network for a chip of up to 24 cores. One 32-
 ## Features
 
 - Run-time bus width of 8, 16 or 32 bits, with a CRC over every frame, a check code on every header, SYNC search after every lane transfer, and error flags and counters.
-- Per-core field offset and width within the payload frame, applied by epoch at a frame boundary on every node at once, with stale-epoch packets dropped and flagged.
+- Per-core field offset and width within the payload frame, applied by epoch at a frame boundary on every node at once. Stale-epoch packets are dropped and flagged.
 - A configuration packet that is lost or rejected, and the SYNC that ends a search after a header error, retire the layout of that source at the same beat on every node, so no DATA packet runs under a layout its source meant to replace. Software sees the loss in `ERR` and `EPOCH`.
 - An 8-channel continuous-flow decompressor per core, with a 48-bit ring generator and a phase shifter driving 256 chains of 32 flops.
 - An X-masking compactor to 8 outputs, with on-chip compare, a sticky per-core fail and a first-fail log of four entries with a fail count.
 - A shift and capture sequencer with scan-enable settle cycles and a synchronized launch-on-capture handshake to the core's clock controller.
 - Logic BIST per core, with the ring generator as a seeded PRPG, a 64-bit MISR and a signature compare, under an owner register that keeps stream tests and LBIST apart.
-- In-system test of idle tiles through drain, isolation and restore handshakes, so tiles that keep running never see scan enable or a shift pulse. Every test request is granted or refused within a bound, and a test that loses its isolation, permit or capture ends with an error and the fail flag.
-- Register access through an APB port and an IEEE 1149.1 TAP, with a C register header in `sw/`.
-- Configuration staged in registers and launched by software, inserted into the stream at a packet boundary and refused while a layout from the stream is pending.
+- In-system test of idle tiles through drain, isolation and restore handshakes, so tiles that keep running never see scan enable or a shift pulse. Every test request is granted or refused within a bound.
+- Register access through an APB port and an IEEE 1149.1 TAP, with a C register header in `sw/`. Configuration can be staged in registers and launched into the stream at a packet boundary.
 - Between 1 and 24 cores (`NumCores`), 16 by default.
 
-Open items and known weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst). The specification starts at [doc/index.rst](doc/index.rst).
+The specification starts at [doc/index.rst](doc/index.rst). Open items and known weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst). The tools that run each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
-## How to run
+## Building and testing
 
-`make test` is the test command. It runs the regression list `dv/tests/regress.tsv` and ends with a line of the form `N passed, N failed`. Tests that fail for a reason written in the known-issues list are reported apart and not counted as failed.
+The file list of the design is `rtl/cpn.f`, and the top module is `cpn_top`. The Python pattern tool needs the packages of `dv/pattern/requirements.txt` and Yosys.
 
-CI runs `.ci/run`, which installs what it uses and runs `make lint`, `make elab`, `make test`, `make payload-share`, `make coverage`, `make formal` and `make mutants`, and ends with the combined `N passed, N failed`. `make pnr`, `make gls`, `make synth` and `make model` run outside CI.
+`make test` is the test command. It builds each testbench once, runs every row of `dv/tests/regress.tsv` in parallel and ends with a line of the form `N passed, N failed`. A test that fails for a reason written in the known-issues list is reported apart and not counted as failed. `REGRESS_ARGS="--only top_smoke_c2 --jobs 2"` narrows a run.
 
-| Command | What it does |
+CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets and then runs the steps below. Lint and elaboration run first, one after the other. The tests, the mutants and the proofs then run side by side, and the payload-share runs and coverage follow. Every test, proof and mutant row counts once, as do lint, elaboration and coverage, and the run ends with the combined `N passed, N failed`.
+
+| Step | Make target | What it does | Time | Result |
+| --- | --- | --- | --- | --- |
+| Lint | `make lint` | Verilator `-Wall` and slang at 2, 16 and 24 cores, with the waivers of `rtl/lint/waivers.vlt` | TBD | TBD |
+| Elaboration | `make elab` | The elaboration check of synthesis at 2, 16 and 24 cores, which refuses latches, combinational loops, and undriven or multiply driven nets | TBD | TBD |
+| Tests | `make test` | The regression list: top level at 2 and 16 cores, node, APB and TAP benches, Verilator runs, formal harnesses in simulation, pattern tool and register header checks | TBD | TBD passed, TBD failed, TBD listed |
+| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test | TBD | TBD killed, TBD listed |
+| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | TBD | TBD of TBD proofs |
+| Payload share | `make payload-share` | The two 200-pattern payload-share runs at 16 tiles, in Verilator, with the shares printed | TBD | TBD passed, TBD failed |
+| Coverage | `make coverage` | Verilator line and branch coverage of the RTL and the test plan's cover points. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | TBD | TBD |
+| Whole run | `.ci/run` | All of the above, on TBD cores | TBD | TBD passed, TBD failed |
+
+These targets run outside CI:
+
+| Make target | What it does |
 | --- | --- |
-| `make test` | Builds each testbench once, runs every test of the list in parallel and prints the summary |
-| `make lint` | Verilator `-Wall` and slang on the whole design at 2, 16 and 24 cores, with the waivers of `rtl/lint/waivers.vlt` |
-| `make elab` | The elaboration check of synthesis at 2, 16 and 24 cores, which refuses latches, combinational loops, and undriven or multiply driven nets |
-| `make encode-rate` | The pattern tool's encoding rate for random cubes |
-| `make ring-table-check` | Compares the committed ring table package with its generator |
-| `make mutants` | Runs the one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units_ready.txt` |
-| `make synth` | Synthesis at 16 and 24 cores against the constraints in `syn/` |
-| `make pnr` | Synthesis and layout of the top at 2 cores on ASAP7 with the OpenROAD flow and `pnr/config.mk`, the sign-off check of the routed layout at the slow and fast corners, equivalence of the routed netlist with the RTL, and `make gls` (not run in CI, see [doc/layout.rst](doc/layout.rst)) |
-| `make gls` | The gate-level runs on the synthesized 2-core netlist: one top-level test and the reset check from an unknown state (not run in CI) |
-| `make payload-share` | The 200-pattern payload-share runs at 16 tiles, in Verilator, with the measured shares printed |
-| `make pattern-coverage` | Stuck-at coverage of a compare pattern set |
-| `make coverage` | Verilator line and branch coverage of the RTL and the test plan's cover points, over the top level at 2 and 16 cores and the node, APB and TAP benches; fails below 90 % or on a cover point that is neither hit nor listed |
-| `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth; fails on a proof that fails, times out or ends undecided |
-| `make model` | The Murphi protocol models (needs the Debian package rumur, not run in CI) |
-
-The Python pattern tool needs the packages of `dv/pattern/requirements.txt`. The file list of the design is `rtl/cpn.f`.
+| `make synth` | Synthesis at 16 and 24 cores against `syn/cpn_top.sdc`, with the timing of the mapped netlist |
+| `make pnr` | Synthesis and layout of the top at 2 cores on ASAP7 with the OpenROAD flow and `pnr/config.mk`, the sign-off check of the routed layout at the slow and fast corners, equivalence of the routed netlist with the RTL, and `make gls` |
+| `make gls` | The gate-level runs on the synthesized 2-core netlist: one top-level test, and the reset check from an unknown state |
+| `make encode-rate` | The pattern tool's encoding rate for 1,000 random cubes of 150 care bits, with every miss printed |
+| `make pattern-coverage` | Stuck-at coverage of a 20-pattern compare set on the capture netlist |
+| `make model` | The Murphi protocol models (needs the Debian package rumur) |
+| `make ring-table-check` | Compares the committed ring table package with its generator (also a row of the regression list) |
 
 ## Results
 
-Each figure below was measured on this tree by the make target named with it.
+Every figure of the requirements is listed below with the make target that measures it. Where no target measures a figure, the row says so and why.
 
-| Figure | Target | Measured | Make target |
+| Requirement | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Regression (top level at 2 and 16 cores, node, APB, TAP, Verilator runs, formal harnesses in simulation, pattern tool and register header checks) | every test passes | 169 passed, 0 failed, and the listed `vl_tap_tie_order` reported apart | `make test` |
-| Random cubes with 150 care bits that encode (1,000 cubes, seed 1) | at least 95 % | 994 of 1,000 (99.4 %), misses printed | `make encode-rate` |
-| Payload share of ingress cycles, 16 tiles, compare mode, 20 patterns, mask reload on and off, in Verilator | at least 97 % | 98.816 % and 98.813 %, no capture stall | `make test` (`payload_share`, `payload_share_noreload`) |
-| Largest gap from the last frame of a layout to the first frame of the next, 16 tiles, at 8, 16 and 32-bit width | at most 32 cycles, no misaligned bit | 9, 5 and 3 cycles, every bit checked | `make test` (`reconfig_gap`) |
-| Widest legal fields through 16 nodes in steady state | one word per cycle | no cycle lost over 6,652 words | `make test` (`full_rate_widest`) |
-| Payload share over the 200-pattern set of the requirement, 16 tiles, compare mode, mask reload on and off, in Verilator | at least 97 % | 98.819 % and 98.818 %, no capture stall | `make payload-share` |
-| Stuck-at coverage of a 20-pattern compare set on the capture netlist | none set | 94.45 % | `make pattern-coverage` |
-| Formal proofs (FIFO, skid buffer, owner arbiter, handshake, tile controller with the sequencer, gearbox, egress lanes, node stages, whole node and stage B progress) | every proof passes, a bounded one with its depth | 23 of 23 tasks passed: 13 full proofs, 4 bounded (depths 15, 17, 32 and 72) and 6 cover tasks | `make formal` |
-| Mutants, 30 one-line faults drawn across the units (deliberate test bugs, each on a copy) | every row killed, at most two waived | 27 killed, `M019` proved equivalent by EQY, `M014` and `M029` waived with their reasons | `make mutants` |
-| Line and branch coverage of the RTL, merged over the top level at 2 and 16 cores and the node, APB and TAP benches, in Verilator | at least 90 % each | 96.0 % of lines, 92.0 % of branches | `make coverage` |
-| Cover points of the test plan | every one hit | 44 of 58 hit, the other 14 listed in the known-issues list | `make coverage` |
-| The whole CI run (lint, elaboration, tests, payload share, coverage, formal, mutants) on 8 cores | about 30 minutes | 1,905 s, 227 passed, 0 failed | `bash .ci/run` |
-| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz (before layout) | no negative slack | 268,644 cells, worst setup slack +89.3 ps | `make synth` |
-| Synthesis at 24 cores, same corner and clock | no negative slack | 394,055 cells, worst setup slack +90.5 ps | `make synth` |
-| Layout of the top at 2 cores, ASAP7 (38,363 cells after synthesis, 47,425 after layout without fill and tap cells) | every net routed, no router DRC violation | 48,147 signal nets, 0 unrouted, 0 router DRC violations | `make pnr` |
-| Setup and hold slack of the routed 2-core layout at 400 MHz, slow (WC) and fast (BC) corner, reset pins timed | no negative slack | setup +1,124.2 ps (WC) and +1,554.9 ps (BC), hold +55.3 ps (WC) and +22.4 ps (BC) | `make pnr` |
-| Routed 2-core netlist against the RTL | equivalent | equivalent (crossings between the clocks and glitches are not checked by the equivalence checker) | `make pnr` |
-| Top-level test `pattern_sets` (stream and compare, 6 patterns each) on the synthesized 2-core netlist with the kit's cell models, four-state, no cell delays | passes | passes, 646 egress words and 457 shifts checked | `make gls` |
-| Control outputs of the synthesized 2-core netlist after reset from an unknown state (scan enable, shift, four tile requests, `in_ready_o`, `out_valid_o`, `pready_o`, `pslverr_o`, `irq_o`, `tdo_o`) | all known | all known, and all but `in_ready_o` and `tdo_o` low, on 200 edges after reset | `make gls` |
+| Cores on the bus | up to 24 | lint, elaboration and synthesis at 24 cores TBD. Tests run at 2 and 16 cores only, and no test runs at 24 | `make lint`, `make elab`, `make synth`, `make test` |
+| Bus width | 32 bits, set at run time to 8, 16 or 32 | every egress word at each width matches the model, TBD | `make test` (`stream_widths`, `compare_widths`) |
+| Decompressor | 8 channels, 48-bit ring, 256 chains of 32 flops, 6 init cycles a pattern | every chain at every capture matches the model, TBD | `make test` |
+| Compactor | XOR to 8 outputs, per-chain X masks, sticky per-core fail in compare mode | TBD | `make test` (`compare_widths`, `xheavy_compare`) |
+| Logic BIST | 64-bit MISR, signature of the pattern tool | TBD | `make test` (`lbist_signature`) |
+| Payload share, 16 tiles, compare mode, 200 patterns, capture stalls up to 16 cycles a pattern excluded | at least 97 % | TBD with mask reload and TBD without, TBD stall cycles | `make payload-share` |
+| First frame of a new layout after the last frame of the old one, 16 tiles, at 8, 16 and 32 bits | within 32 cycles, no misaligned bit | TBD, TBD and TBD cycles | `make test` (`reconfig_gap`) |
+| Random cubes with 150 care bits that encode | at least 95 %, misses printed | TBD of 1,000 (seed 1) | `make encode-rate` |
+| Responses and signatures | match the model and kyupy for every pattern | TBD over the played pattern files (stream 6, compare 6, X-heavy compare 4, stream without mask reload 4) and 4 LBIST runs. The 200-pattern payload-share runs are checked against the model only | `make test` (`pattern_sets`, `lbist_signature`) |
+| Stimulus bits | each in exactly one chain position of its core, in order, no response bit lost or duplicated | TBD | `make test`, `make formal` (node proofs, bounded) |
+| Layout changes | on all nodes at the same frame | every field bit of every frame checked, TBD | `make test` (`disagree_fault` and every stream test) |
+| Isolation and running tiles | isolation never drops with scan enable high, a running tile sees no scan enable or shift | port assertions in every top-level test, TBD | `make test` (`width_change_excluded`, `lbist_mixed_c16`) |
+| Stale-epoch packets | dropped and flagged, never shifted | TBD | `make test` (`stale_config`, `stale_config_16`) |
+| Corner cases of the requirements | one test each | TBD | `make test` (`width_change_excluded`, `split_fields`, `reset_bus_capture` with both sweeps, `stale_config`, `xheavy_compare`) |
+| Resets | each alone, in mid-traffic, and an access in the first cycle after each | TBD. Resets in the drain, isolation, tile reset and release steps are not hit (see known issues) | `make test`, `make coverage` |
+| RTL size | 6,000 to 10,000 lines | not measured, because the requirements give it as a guide and no target counts lines | none |
+| Lint | Verilator `-Wall` and slang clean on each build, every waiver with a reason | TBD | `make lint` |
+| Elaboration | no unintended latch, loop, undriven or multiply driven net | TBD | `make elab` |
+| Line coverage of the RTL | at least 90 % | TBD | `make coverage` |
+| Branch coverage of the RTL | at least 90 % | TBD | `make coverage` |
+| Cover points of the test plan | every one hit | TBD of TBD | `make coverage` |
+| Formal proofs | every proof passes, a bounded one with its depth | TBD of TBD tasks: TBD full, TBD bounded (depths TBD), TBD cover | `make formal` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | TBD killed, TBD equivalent, TBD waived | `make mutants` |
+| Mutant lines in control logic | half of the 30 | not measured by a target. The class column of the table holds 20 control and 10 datapath rows | none |
+| Protocol models | each within 5 minutes, no error | TBD | `make model` |
+| CI run | about 30 minutes | TBD s | `.ci/run` |
+| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz | no negative slack | TBD cells, worst setup slack TBD ps | `make synth` |
+| Synthesis at 24 cores, same corner and clock | no negative slack | TBD cells, worst setup slack TBD ps | `make synth` |
+| Cells in one layout | at most 40,000 | TBD at 2 cores | `make pnr` |
+| Routing of the 2-core layout | every net routed, no router DRC violation | TBD nets, TBD unrouted, TBD violations | `make pnr` |
+| Slack of the 2-core layout at 400 MHz, slow (WC) and fast (BC) corner | no negative setup or hold slack | setup TBD and TBD ps, hold TBD and TBD ps | `make pnr` |
+| Port delays | a minimum and a maximum on every port | set on every port except the clocks in `syn/cpn_top.sdc`, not checked by a target | none |
+| Routed 2-core netlist against the RTL | equivalent | TBD | `make pnr` |
+| Synthesized 2-core netlist, one top-level test (`pattern_sets`) | passes | TBD | `make gls` |
+| Control outputs of the synthesized netlist after reset from an unknown state | all known | TBD | `make gls` |
 
-The regression runs the payload-share tests over 20 patterns and `make payload-share` runs the full 200-pattern set, both in Verilator, where each 200-pattern run takes two to three minutes. Synthesis timing is the synthesis tool's own, before placement, with reset pins not timed. The 16 and 24-core tops are over the 40,000-cell limit of one layout, so `make pnr` lays out the whole top at 2 cores (38,363 cells, the largest size under the limit, with 3 cores at about 53,000) rather than unit by unit, and layout, hold and the fast corner are measured at that size only (see [doc/layout.rst](doc/layout.rst)).
+One layout is limited to 40,000 cells, and the 16 and 24-core tops are far past it. `make pnr` therefore lays out the whole top at 2 cores, the largest size under the limit, rather than unit by unit. Every unit is in that layout. Layout, hold, the fast corner, reset timing and equivalence are measured at that size only (see the Layout section of the specification). The 16 and 24-core tops are timed by synthesis alone, before placement and with reset pins not timed.
 
-See tools/ for the tools that run each step.
+These were not run: layout at 16 and 24 cores, simulation at 24 cores, gate-level simulation with cell delays or of the routed netlist, a design rule check other than the router's, an LVS, and the typical corner. The equivalence check does not look at glitches on clocks and resets or at the crossings between the clocks.
