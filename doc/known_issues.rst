@@ -18,8 +18,8 @@ Targets not met
   at 1,096 s, of which about 540 s went to building the Verilator benches. The
   unit benches were compiled at ``-O1`` in that run.
 
-Features not yet complete
--------------------------
+Not run in CI
+-------------
 
 * The protocol models (``make model``) run outside CI. So do the layout flow,
   its equivalence check and the gate-level runs (``make pnr``, ``make gls``).
@@ -28,7 +28,11 @@ Mutants
 -------
 
 The mutant table holds deliberate test bugs, each applied to a copy of the
-RTL. These rows are open:
+RTL. The draw script takes the larger half of each unit's share from lines it
+classes as control logic, so the table holds 20 rows of control logic and 10
+of the datapath, where the requirements ask for half in control logic. The
+table is not drawn again, because a row leaves it only when its line is gone.
+These rows are open:
 
 * ``M029`` (waived): the reset value of the staged append flag becomes one.
   The flag is loaded by every LAUNCH write in the same edge that starts the
@@ -118,9 +122,6 @@ Other weaknesses
   seen the request line low since its reset, and it is then refused. The APB
   testbench also runs at 2000 ps, faster than ``clk_i``, where this was not
   seen with seed 1.
-* The APB and TAP testbenches still repeat their harness around ``cpn_top``
-  (clocks, tile acknowledges, check and finish tasks) and keep two register
-  models of their own.
 * A random two-state start of ``cpn_top`` cannot stand for a power-up with
   TCK stopped. A reset synchronizer output drawn low makes no falling edge, so
   the TAP flops behind it keep their drawn values until the first TCK edge,
