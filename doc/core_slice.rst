@@ -480,7 +480,8 @@ Assertions
      - no scan enable or shift pulse in the cycle after ``scan_allow_i`` is low
    * - ``SeqScanLostIsError``, ``SeqScanPortAsWanted``, ``SliceScanLostFails``
      - scan held off by the gate moves the sequencer to Error and sets
-       ``fail_o`` outside LBIST, and otherwise the port follows the sequencer
+       ``fail_o`` two cycles later outside LBIST, and otherwise the port
+       follows the sequencer
    * - ``SeqShiftSettledAtPort``
      - ``scan_en_o`` high for at least ``max(S, 1)`` cycles when ``shift_o``
        is high
@@ -523,10 +524,21 @@ on the next edge, whatever the state would otherwise have been.
 
 * The sequencer enters its error state, as after a capture error, and answers
   every later word with a zero word until an end marker.
-* In a stream test the sticky fail flag is set one cycle later, so the core's
-  compare result never reads as a pass.
-* In an LBIST run the LBIST controller is told in the same cycle, as for a
-  capture error, so the run ends with pass low.
+* In a stream test the sticky fail flag is set two cycles later, from the
+  sequencer's error state, so the core's compare result never reads as a
+  pass. The flag stays set while the sequencer waits in its error state for
+  the end marker.
+* In an LBIST run the LBIST controller sees the sequencer's error state one
+  cycle later, takes one more word, which the sequencer answers with a zero
+  word, and then sends its end marker, so the run ends with pass low. When
+  the held-off scan came with the run's final word, the controller has
+  already entered its drain step, and it goes back to send the end marker
+  from there.
+
+Both take the sequencer's registered error state rather than the held-off
+scan itself, because that signal comes from the sequencer's next-state logic
+and would otherwise lengthen the paths into the LBIST controller and the fail
+flag.
 
 A shift word taken in the cycle of the drop still gets a response from the
 compactor, formed from tails that were not shifted, and the fail flag covers

@@ -115,6 +115,7 @@ module cpn_core_slice
   logic   names_core;
   logic   drained;
   logic   seq_idle;
+  logic   seq_error;
 
   cpn_owner u_owner (
       .clk_i          (clk_i),
@@ -149,6 +150,9 @@ module cpn_core_slice
   logic                   word_valid;
   logic                   word_ready;
 
+  // The run sees the sequencer's error state, a cycle after the scan it
+  // held off, because the held-off scan comes from the sequencer's next state
+  // and would add its depth to the run's own next state.
   cpn_lbist_ctl u_lbist_ctl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -158,7 +162,7 @@ module cpn_core_slice
       .test_req_i    (test_req_o),
       .grant_i       (grant_i),
       .refuse_i      (refuse_i),
-      .capture_err_i (capture_err_i || scan_lost),
+      .capture_err_i (capture_err_i || seq_error),
       .word_o        (lbist_word),
       .word_valid_o  (lbist_word_valid),
       .word_ready_i  (word_ready),
@@ -240,7 +244,8 @@ module cpn_core_slice
       .tag_first_o    (tag_first),
       .tag_index_o    (tag_index),
       .tag_signature_o(tag_signature),
-      .idle_o         (seq_idle)
+      .idle_o         (seq_idle),
+      .error_o        (seq_error)
   );
 
   // decompressor
@@ -298,7 +303,7 @@ module cpn_core_slice
       .result_fail_o     (result_fail),
       .compacted_o       (compacted),
       .mismatch_o        (mismatch),
-      .fail_set_i        (refused_q || grant_lost_q || ((scan_lost || capture_err_i) && !lbist_owned)),
+      .fail_set_i        (refused_q || grant_lost_q || ((seq_error || capture_err_i) && !lbist_owned)),
       .fail_clear_i      (fail_clear_i),
       .fail_o            (fail_o)
   );
@@ -442,7 +447,7 @@ module cpn_core_slice
               capture_req_o && !capture_done_i && !capture_err_i |=> capture_req_o, clk_i,
               rst_ni && rst_sync_ni)
   `CPN_ASSERT(SliceScanAllowed, !$past(scan_allow_i) |-> !scan_en_o && !shift_o, clk_i, rst_ni)
-  `CPN_ASSERT(SliceScanLostFails, scan_lost && !lbist_owned |=> fail_o, clk_i, rst_ni)
+  `CPN_ASSERT(SliceScanLostFails, scan_lost && !lbist_owned |-> ##2 fail_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceCaptureErrFails, capture_err_i && !lbist_owned |=> fail_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponsePerWord, resp_valid |-> owed_q != '0, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponseBound, owed_q <= OwedW'(RespDepth), clk_i, rst_ni)

@@ -113,8 +113,12 @@ module cpn_lbist_ctl
           state_d = StDrain;
         end
       end
+      // An error that the sequencer took with the final word still needs
+      // an end marker to leave its error state.
       StDrain: begin
-        if (seq_idle_i) begin
+        if (capture_err_i && !seq_idle_i) begin
+          state_d = StAbort;
+        end else if (seq_idle_i) begin
           state_d = StIdle;
         end
       end
@@ -145,7 +149,7 @@ module cpn_lbist_ctl
             unload_q <= unload_q + 1'b1;
           end
         end
-        if (refused || ((state_q == StRun) && capture_err_i)) begin
+        if (refused || (((state_q == StRun) || (state_q == StDrain)) && capture_err_i)) begin
           failed_q <= 1'b1;
         end
       end

@@ -56,7 +56,8 @@ module cpn_seq
     output logic [    IndexW-1:0] tag_index_o,
     output logic                  tag_signature_o,
 
-    output logic idle_o
+    output logic idle_o,
+    output logic error_o
 );
 
   typedef enum logic [1:0] {
@@ -401,6 +402,7 @@ module cpn_seq
   assign tag_signature_o = tag_signature_q;
 
   assign idle_o = (state_q == StIdle) && (owed_q == '0);
+  assign error_o = state_q == StError;
 
   `CPN_ASSERT_KNOWN(SeqScanPortKnown, {scan_en_o, shift_o}, clk_i, rst_ni)
   `CPN_ASSERT_KNOWN(SeqControllerKnown, {capture_req_o, scan_active_o}, clk_i, rst_sync_ni)
