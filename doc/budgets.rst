@@ -25,22 +25,22 @@ The launch unit is counted with the top level.
      - Worst slack
    * - bus port
      - 721
-     - +419.2 ps
+     - +151.9 ps
    * - network nodes
      - 30,613
-     - +378.9 ps
+     - +204.0 ps
    * - core slices
      - 30,304
-     - +89.3 ps
+     - +193.9 ps
    * - tile control
      - 2,416
-     - +1,480.5 ps
+     - +1,488.9 ps
    * - registers
-     - 7,319
-     - +788.3 ps
+     - 7,317
+     - +734.7 ps
    * - top level and launch unit
      - 168
-     - +858.3 ps
+     - +867.0 ps
 
 Payload share
 -------------

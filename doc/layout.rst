@@ -12,7 +12,7 @@ Size laid out
 -------------
 
 One layout is limited to 40,000 cells. The top at 16 cores synthesizes to
-about 261,000 cells, so the top is laid out whole at the largest
+about 269,000 cells, so the top is laid out whole at the largest
 ``NumCores`` that stays under the limit. The synthesized cell count grows by
 about 16,000 cells a core. Each count below is from the synthesis target at
 that size (``make synth SYNTH_SIZES=N``). The counts at 1 and 3 cores were
@@ -27,7 +27,7 @@ added about 700 cells at 2 cores.
    * - 1
      - 21,559
    * - 2
-     - 38,363
+     - 38,343
    * - 3
      - 53,246
 
@@ -145,19 +145,22 @@ machine, with the layout on 4 cores.
      - 38,363
    * - cells after layout (logic, without fill, decap and tap cells)
      - none set
-     - 47,425
+     - 46,777
    * - signal nets, unrouted nets
      - every net routed
-     - 48,147 nets, 0 unrouted
+     - 47,499 nets, 0 unrouted
    * - router DRC violations
      - none
      - 0
    * - worst setup slack, WC and BC
      - not negative
-     - +1,124.2 ps and +1,554.9 ps
+     - +1,193.6 ps and +1,578.2 ps
    * - worst hold slack, WC and BC
      - not negative
-     - +55.3 ps and +22.4 ps
+     - +52.5 ps and +20.8 ps
+   * - ports with a timed path at their minimum and maximum delay
+     - every port but the clocks
+     - 1,190 of 1,190, and 12 untimed on purpose
    * - routed netlist against the RTL
      - equivalent
      - equivalent
