@@ -11,12 +11,13 @@ No test of the regression list fails at present.
 Targets not met
 ---------------
 
-* The 30-minute aim of ``.ci/run`` on an 8-core machine has not been measured
-  with the present Verilator benches, which share one coverage build between
-  the regression, payload share and coverage steps. A run pinned to two cores of a
-  shared machine took 1,833 s against the 120-minute limit, with the regression
-  at 1,096 s, of which about 540 s went to building the Verilator benches. The
-  unit benches were compiled at ``-O1`` in that run.
+* The mutant table holds 20 rows of control logic and 10 of the datapath,
+  where the requirements ask for half in control logic (see Mutants).
+* The 30-minute aim of ``.ci/run`` is stated for an 8-core machine. The run
+  was timed pinned to six cores and to two cores of a shared 8-core machine,
+  not on a free 8-core one, so the 8-core figure itself is not measured.
+
+Every other figure of the requirements is met in the last runs.
 
 Not run in CI
 -------------
@@ -44,6 +45,14 @@ These rows are open:
 Other weaknesses
 ----------------
 
+* An LBIST run whose final word meets a scan held off by the tile's
+  isolation acknowledge goes back from its drain step to send the end marker
+  that the sequencer needs to leave its error state (Core slice, Scan held
+  off). That path has no directed test, because no testbench can place the
+  drop on the final word of a run.
+* In a stream test the fail flag is set from the sequencer's error state, so
+  a fail clear written while the sequencer still waits in that state for the
+  end marker does not stick.
 * The sequencer testbench connects ``cpn_seq``, ``cpn_decomp`` and
   ``cpn_compactor`` as the Core slice description implies, with a queue depth
   of 8, because the specification gives no port table for them. Both modules
