@@ -41,6 +41,9 @@ def moved_line(mutant, lines):
     def code(text):
         return text.split("//")[0].strip()
 
+    # a line whose text stands once in the file is that line
+    places = [index + 1 for index, text in enumerate(lines) if code(text) == mutant["old"]]
+    unique = places[0] if len(places) == 1 else None
     try:
         drawn = subprocess.run(["git", "log", "--format=%H", "-S", mutant["id"] + "\t", "--",
                                 "dv/mutants/mutants.tsv"], cwd=ROOT, capture_output=True,
@@ -48,15 +51,15 @@ def moved_line(mutant, lines):
         then = subprocess.run(["git", "show", f"{drawn[-1]}:{mutant['file']}"], cwd=ROOT,
                               capture_output=True, text=True, check=True).stdout.split("\n")
     except (subprocess.CalledProcessError, IndexError, FileNotFoundError):
-        places = [index + 1 for index, text in enumerate(lines) if code(text) == mutant["old"]]
-        return places[0] if len(places) == 1 else None
+        return unique
     old_index = int(mutant["line"]) - 1
     matcher = difflib.SequenceMatcher(None, then, lines, autojunk=False)
     for tag, first_old, last_old, first_new, _ in matcher.get_opcodes():
         if tag == "equal" and first_old <= old_index < last_old:
             number = first_new + old_index - first_old + 1
-            return number if code(lines[number - 1]) == mutant["old"] else None
-    return None
+            if code(lines[number - 1]) == mutant["old"]:
+                return number
+    return unique
 
 
 def make_copy(mutant):
