@@ -1116,7 +1116,7 @@ each point names an event of the specification, not a state of the design.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-.. list-table:: RTL coverage, ``make coverage``, 98 tests
+.. list-table:: RTL coverage, ``make coverage``, 128 tests
    :header-rows: 1
 
    * - Figure
@@ -1124,13 +1124,13 @@ Measured figures
      - Measured
    * - lines
      - at least 90 %
-     - 96.0 % (939 of 978 points)
+     - 96.1 % (946 of 984 points)
    * - branches
      - at least 90 %
-     - 92.4 % (1,480 of 1,602 points)
+     - 92.8 % (1,502 of 1,618 points)
    * - cover points of the test plan and the RTL
      - every one hit
-     - 44 of 58 hit, the other 14 listed in the known-issues list
+     - 58 of 58
    * - cover properties of the RTL
      - every one hit
      - 3 of 3
@@ -1146,47 +1146,44 @@ Measured figures
      - 12 of 16 (75.0 %)
    * - ``rtl/bus/cpn_launch.sv``
      - 41 of 54 (75.9 %)
-     - 49 of 72 (68.1 %)
+     - 50 of 72 (69.4 %)
    * - ``rtl/regs/cpn_regs.sv``
      - 86 of 98 (87.8 %)
      - 76 of 84 (90.5 %)
-   * - ``rtl/core/cpn_core_slice.sv``
-     - 48 of 48
-     - 138 of 160 (86.2 %)
    * - ``rtl/node/cpn_node.sv``
      - 51 of 51
      - 120 of 136 (88.2 %)
+   * - ``rtl/core/cpn_core_slice.sv``
+     - 48 of 48
+     - 146 of 160 (91.2 %)
    * - ``rtl/node/cpn_node_epoch.sv``
      - 289 of 289
      - 461 of 510 (90.4 %)
    * - ``rtl/common/cpn_cross_responder.sv``
      - 19 of 20 (95.0 %)
      - 42 of 44 (95.5 %)
-   * - ``rtl/tile/cpn_tile_ctl.sv``
-     - 43 of 44 (97.7 %)
-     - 43 of 46 (93.5 %)
    * - ``rtl/bus/cpn_framer.sv``
      - 16 of 17 (94.1 %)
      - 18 of 18
-   * - ``rtl/core/cpn_lbist_ctl.sv``
-     - 14 of 14
-     - 25 of 26 (96.2 %)
+   * - ``rtl/tile/cpn_tile_ctl.sv``
+     - 44 of 44
+     - 45 of 46 (97.8 %)
+   * - ``rtl/bus/cpn_cfg_check.sv``
+     - 16 of 16
+     - 28 of 28
 
 Every other file reaches all its points. ``cpn_crc32`` and
 ``cpn_phase_shifter`` hold no point.
 
-In that run the cover points not hit were a field within one bus word at
-width 8, and the bus and tile-control resets in the drain, isolation, tile
-reset and release steps. The tests hit every width in both modes, fields over
-two and three bus words at width 8, both loss events with a set retired, a
-stale DATA packet with the active epoch and another frame length, both LAUNCH
-refusals at the ingress and both refused writes, X-heavy compare captures and
-capture stalls. The field within one bus word at width 8 is hit since by
-``byte_fields`` (see Missed points).
+The tests hit every width in both modes, fields within one, two and three
+bus words at width 8, each reset in each tile-control step, both loss events
+with a set retired, a stale DATA packet with the active epoch and another
+frame length, both LAUNCH refusals at the ingress and both refused writes,
+X-heavy compare captures and capture stalls.
 
-The figures above come from one run of ``.ci/run`` pinned to two cores, where
-the coverage step took 168 s. It took 51 of its 98 runs from the regression,
-built only the APB bench and ran the other 47 tests.
+The figures above come from one run of ``.ci/run`` pinned to six cores of a
+shared machine, where the coverage step took 87 s. It took 65 of its 128 runs
+from the regression and ran the other 63.
 
 Missed points
 ~~~~~~~~~~~~~
