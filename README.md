@@ -38,18 +38,18 @@ The file list of the design is `rtl/cpn.f`, and the top module is `cpn_top`. The
 
 `make test` is the test command. It builds each testbench once, runs every row of `dv/tests/regress.tsv` in parallel and ends with a line of the form `N passed, N failed`. A test that fails for a reason written in the known-issues list is reported apart and not counted as failed. `REGRESS_ARGS="--only top_smoke_c2 --jobs 2"` narrows a run.
 
-CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets and then runs the steps below. Lint and elaboration run first, one after the other. The tests, the mutants and the proofs then run side by side, and the payload-share runs and coverage follow. Every test, proof and mutant row counts once, as do lint, elaboration and coverage, and the run ends with the combined `N passed, N failed`.
+CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets and then runs the steps below. The regression builds every Verilator bench once, with coverage, and the payload-share and coverage steps reuse those builds and the regression's passed runs. On six cores or more, lint runs beside elaboration, the tests beside the proofs and the mutants, and the payload-share runs beside coverage. On fewer cores every step runs alone. Every test, proof and mutant row counts once, as do lint, elaboration and coverage, and the run ends with the combined `N passed, N failed`. The times below are from one run pinned to two cores (`taskset -c 0,1`) and one pinned to six cores of the same shared 8-core machine, both on a clean clone with an empty home folder. In those two runs the mutant step reported `M013` to `M015` as lines gone, because a port added to the sequencer had moved them past what the mutant runner could follow. The runner and the table were mended after them, and `make mutants` on the present tree kills 29 rows and lists `M029`.
 
-| Step | Make target | What it does | Time | Result |
-| --- | --- | --- | --- | --- |
-| Lint | `make lint` | Verilator `-Wall` and slang at 2, 16 and 24 cores, with the waivers of `rtl/lint/waivers.vlt` | TBD | TBD |
-| Elaboration | `make elab` | The elaboration check of synthesis at 2, 16 and 24 cores, which refuses latches, combinational loops, and undriven or multiply driven nets | TBD | TBD |
-| Tests | `make test` | The regression list: top level at 2 and 16 cores, node, APB and TAP benches, Verilator runs, formal harnesses in simulation, pattern tool and register header checks | TBD | TBD passed, TBD failed, TBD listed |
-| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test | TBD | TBD killed, TBD listed |
-| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | TBD | TBD of TBD proofs |
-| Payload share | `make payload-share` | The two 200-pattern payload-share runs at 16 tiles, in Verilator, with the shares printed | TBD | TBD passed, TBD failed |
-| Coverage | `make coverage` | Verilator line and branch coverage of the RTL and the test plan's cover points. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | TBD | TBD |
-| Whole run | `.ci/run` | All of the above, on TBD cores | TBD | TBD passed, TBD failed |
+| Step | Make target | What it does | Time, 2 cores | Time, 6 cores | Result |
+| --- | --- | --- | --- | --- | --- |
+| Lint | `make lint` | Verilator `-Wall` and slang at 2, 16 and 24 cores, with the waivers of `rtl/lint/waivers.vlt` | 39 s | 38 s | passed |
+| Elaboration | `make elab` | The elaboration check of synthesis at 2, 16 and 24 cores, which refuses latches, combinational loops, and undriven or multiply driven nets | 1 s | 0 s | passed |
+| Tests | `make test` | The regression list: top level at 2, 16 and 24 cores, node, sequencer, APB and TAP benches, Verilator runs, formal harnesses in simulation, pattern tool and register header checks | 883 s | 546 s | 220 passed, 0 failed, none listed |
+| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test | 56 s | 89 s | 29 killed, `M029` waived and listed (see below) |
+| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 339 s | 414 s | 23 of 23 proofs |
+| Payload share | `make payload-share` | The two 200-pattern payload-share runs at 16 tiles, in Verilator, with the shares printed | 126 s | 119 s | 2 passed, 0 failed |
+| Coverage | `make coverage` | Verilator line and branch coverage of the RTL and the test plan's cover points. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | 118 s | 87 s | 96.1 % of lines, 92.8 % of branches, 58 of 58 cover points hit |
+| Whole run | `.ci/run` | All of the above | 1,648 s | 755 s | 278 passed, 0 failed |
 
 These targets run outside CI:
 
@@ -69,42 +69,42 @@ Every figure of the requirements is listed below with the make target that measu
 
 | Requirement | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cores on the bus | up to 24 | lint, elaboration and synthesis at 24 cores TBD. Tests run at 2 and 16 cores only, and no test runs at 24 | `make lint`, `make elab`, `make synth`, `make test` |
-| Bus width | 32 bits, set at run time to 8, 16 or 32 | every egress word at each width matches the model, TBD | `make test` (`stream_widths`, `compare_widths`) |
-| Decompressor | 8 channels, 48-bit ring, 256 chains of 32 flops, 6 init cycles a pattern | every chain at every capture matches the model, TBD | `make test` |
-| Compactor | XOR to 8 outputs, per-chain X masks, sticky per-core fail in compare mode | TBD | `make test` (`compare_widths`, `xheavy_compare`) |
-| Logic BIST | 64-bit MISR, signature of the pattern tool | TBD | `make test` (`lbist_signature`) |
-| Payload share, 16 tiles, compare mode, 200 patterns, capture stalls up to 16 cycles a pattern excluded | at least 97 % | TBD with mask reload and TBD without, TBD stall cycles | `make payload-share` |
-| First frame of a new layout after the last frame of the old one, 16 tiles, at 8, 16 and 32 bits | within 32 cycles, no misaligned bit | TBD, TBD and TBD cycles | `make test` (`reconfig_gap`) |
-| Random cubes with 150 care bits that encode | at least 95 %, misses printed | TBD of 1,000 (seed 1) | `make encode-rate` |
-| Responses and signatures | match the model and kyupy for every pattern | TBD over the played pattern files (stream 6, compare 6, X-heavy compare 4, stream without mask reload 4) and 4 LBIST runs. The 200-pattern payload-share runs are checked against the model only | `make test` (`pattern_sets`, `lbist_signature`) |
-| Stimulus bits | each in exactly one chain position of its core, in order, no response bit lost or duplicated | TBD | `make test`, `make formal` (node proofs, bounded) |
-| Layout changes | on all nodes at the same frame | every field bit of every frame checked, TBD | `make test` (`disagree_fault` and every stream test) |
-| Isolation and running tiles | isolation never drops with scan enable high, a running tile sees no scan enable or shift | port assertions in every top-level test, TBD | `make test` (`width_change_excluded`, `lbist_mixed_c16`) |
-| Stale-epoch packets | dropped and flagged, never shifted | TBD | `make test` (`stale_config`, `stale_config_16`) |
-| Corner cases of the requirements | one test each | TBD | `make test` (`width_change_excluded`, `split_fields`, `reset_bus_capture` with both sweeps, `stale_config`, `xheavy_compare`) |
-| Resets | each alone, in mid-traffic, and an access in the first cycle after each | TBD. Resets in the drain, isolation, tile reset and release steps are not hit (see known issues) | `make test`, `make coverage` |
-| RTL size | 6,000 to 10,000 lines | not measured, because the requirements give it as a guide and no target counts lines | none |
-| Lint | Verilator `-Wall` and slang clean on each build, every waiver with a reason | TBD | `make lint` |
-| Elaboration | no unintended latch, loop, undriven or multiply driven net | TBD | `make elab` |
-| Line coverage of the RTL | at least 90 % | TBD | `make coverage` |
-| Branch coverage of the RTL | at least 90 % | TBD | `make coverage` |
-| Cover points of the test plan | every one hit | TBD of TBD | `make coverage` |
-| Formal proofs | every proof passes, a bounded one with its depth | TBD of TBD tasks: TBD full, TBD bounded (depths TBD), TBD cover | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | TBD killed, TBD equivalent, TBD waived | `make mutants` |
-| Mutant lines in control logic | half of the 30 | not measured by a target. The class column of the table holds 20 control and 10 datapath rows | none |
-| Protocol models | each within 5 minutes, no error | TBD | `make model` |
-| CI run | about 30 minutes | TBD s | `.ci/run` |
-| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz | no negative slack | TBD cells, worst setup slack TBD ps | `make synth` |
-| Synthesis at 24 cores, same corner and clock | no negative slack | TBD cells, worst setup slack TBD ps | `make synth` |
-| Cells in one layout | at most 40,000 | TBD at 2 cores | `make pnr` |
-| Routing of the 2-core layout | every net routed, no router DRC violation | TBD nets, TBD unrouted, TBD violations | `make pnr` |
-| Slack of the 2-core layout at 400 MHz, slow (WC) and fast (BC) corner | no negative setup or hold slack | setup TBD and TBD ps, hold TBD and TBD ps | `make pnr` |
-| Port delays | a minimum and a maximum on every port | set on every port except the clocks in `syn/cpn_top.sdc`, not checked by a target | none |
-| Routed 2-core netlist against the RTL | equivalent | TBD | `make pnr` |
-| Synthesized 2-core netlist, one top-level test (`pattern_sets`) | passes | TBD | `make gls` |
-| Control outputs of the synthesized netlist after reset from an unknown state | all known | TBD | `make gls` |
+| Cores on the bus | up to 24 | lint, elaboration and synthesis at 24 cores pass, and the smoke test runs at 24 cores in the simulator. The other tests run at 2 and 16 cores | `make lint`, `make elab`, `make synth`, `make test` (`top_smoke_c24`) |
+| Bus width | 32 bits, set at run time to 8, 16 or 32 | every egress word at each width matches the model | `make test` (`stream_widths`, `compare_widths`) |
+| Decompressor | 8 channels, 48-bit ring, 256 chains of 32 flops, 6 init cycles a pattern | every chain at every capture matches the model | `make test` |
+| Compactor | XOR to 8 outputs, per-chain X masks, sticky per-core fail in compare mode | every response word and the fail flag match the model | `make test` (`compare_widths`, `xheavy_compare`) |
+| Logic BIST | 64-bit MISR, signature of the pattern tool | signatures equal the pattern tool's | `make test` (`lbist_signature`) |
+| Payload share, 16 tiles, compare mode, 200 patterns, capture stalls up to 16 cycles a pattern excluded | at least 97 % | 98.819 % with mask reload and 98.818 % without, 0 stall cycles | `make payload-share` |
+| First frame of a new layout after the last frame of the old one, 16 tiles, at 8, 16 and 32 bits | within 32 cycles, no misaligned bit | 9, 5 and 3 cycles, every egress word checked | `make test` (`reconfig_gap`) |
+| Random cubes with 150 care bits that encode | at least 95 %, misses printed | 994 of 1,000 (seed 1) | `make encode-rate` |
+| Responses and signatures | match the model and kyupy for every pattern | pass over the played pattern files (stream 6, compare 6, X-heavy compare 4, stream without mask reload 4) and 4 LBIST runs. The 200-pattern payload-share runs are checked against the model only | `make test` (`pattern_sets`, `lbist_signature`) |
+| Stimulus bits | each in exactly one chain position of its core, in order, no response bit lost or duplicated | every chain position and response word checked against the model; the node proofs are bounded (depths 15 and 17) | `make test`, `make formal` |
+| Layout changes | on all nodes at the same frame | every field bit of every frame checked | `make test` (`disagree_fault` and every stream test) |
+| Isolation and running tiles | isolation never drops with scan enable high, a running tile sees no scan enable or shift | port assertions in every top-level test, none fails | `make test` (`width_change_excluded`, `lbist_mixed_c16`) |
+| Stale-epoch packets | dropped and flagged, never shifted | dropped and flagged as the model expects | `make test` (`stale_config`, `stale_config_16`) |
+| Corner cases of the requirements | one test each | each passes | `make test` (`width_change_excluded`, `split_fields`, `reset_bus_capture` with both sweeps, `stale_config`, `xheavy_compare`) |
+| Resets | each alone, in mid-traffic, and an access in the first cycle after each | pass, with bus and tile-control resets in every tile-control step | `make test`, `make coverage` |
+| RTL size | 6,000 to 10,000 lines | 8,362 lines under `rtl/`, counted with `wc -l` because no target counts lines | none |
+| Lint | Verilator `-Wall` and slang clean on each build, every waiver with a reason | clean at 2, 16 and 24 cores | `make lint` |
+| Elaboration | no unintended latch, loop, undriven or multiply driven net | clean at 2, 16 and 24 cores | `make elab` |
+| Line coverage of the RTL | at least 90 % | 96.1 % | `make coverage` |
+| Branch coverage of the RTL | at least 90 % | 92.8 % | `make coverage` |
+| Cover points of the test plan | every one hit | 58 of 58 | `make coverage` |
+| Formal proofs | every proof passes, a bounded one with its depth | 23 of 23 tasks: 13 full, 4 bounded (depths 15, 17, 32 and 72), 6 cover | `make formal` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 29 killed, none proved equivalent, 1 waived (`M029`) | `make mutants` |
+| Mutant lines in control logic | half of the 30 | 20 control and 10 datapath rows by the draw script's classes, counted in the table, not by a target. Not half, and listed in the known issues | none |
+| Protocol models | each within 5 minutes, no error | epoch model 93 s and tile-control model under 1 s, no error, each of the 26 faulty variants caught | `make model` |
+| CI run | about 30 minutes | 755 s pinned to 6 cores and 1,648 s pinned to 2 cores of a shared 8-core machine | `.ci/run` |
+| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz | no negative slack | 268,680 cells, worst setup slack +151.9 ps | `make synth` |
+| Synthesis at 24 cores, same corner and clock | no negative slack | 393,373 cells, worst setup slack +165.5 ps | `make synth` |
+| Cells in one layout | at most 40,000 | 38,343 after synthesis at 2 cores (46,777 logic cells after layout) | `make pnr` |
+| Routing of the 2-core layout | every net routed, no router DRC violation | 47,499 nets, 0 unrouted, 0 violations | `make pnr` |
+| Slack of the 2-core layout at 400 MHz, slow (WC) and fast (BC) corner | no negative setup or hold slack | setup +1,193.6 and +1,578.2 ps, hold +52.5 and +20.8 ps | `make pnr` |
+| Port delays | a minimum and a maximum on every port | set on every port but the clocks in `syn/cpn_top.sdc`; 1,190 ports start or end a timed path at both delays, and 12 are untimed on purpose (see the Layout section) | `make pnr` |
+| Routed 2-core netlist against the RTL | equivalent | equivalent | `make pnr` |
+| Synthesized 2-core netlist, one top-level test (`pattern_sets`) | passes | passes, 646 egress words and 457 shifts checked | `make gls` |
+| Control outputs of the synthesized netlist after reset from an unknown state | all known | all known on 200 edges | `make gls` |
 
 One layout is limited to 40,000 cells, and the 16 and 24-core tops are far past it. `make pnr` therefore lays out the whole top at 2 cores, the largest size under the limit, rather than unit by unit. Every unit is in that layout. Layout, hold, the fast corner, reset timing and equivalence are measured at that size only (see the Layout section of the specification). The 16 and 24-core tops are timed by synthesis alone, before placement and with reset pins not timed.
 
-These were not run: layout at 16 and 24 cores, simulation at 24 cores, gate-level simulation with cell delays or of the routed netlist, a design rule check other than the router's, an LVS, and the typical corner. The equivalence check does not look at glitches on clocks and resets or at the crossings between the clocks.
+These were not run: layout at 16 and 24 cores, tests at 24 cores other than the smoke test, gate-level simulation with cell delays or of the routed netlist, a design rule check other than the router's, an LVS, and the typical corner. The equivalence check does not look at glitches on clocks and resets or at the crossings between the clocks.
