@@ -15,6 +15,7 @@ rtl/node/cpn_node_extract.sv
 rtl/node/cpn_node_insert.sv
 rtl/node/cpn_node.sv
 
+dv/common/cpn_prng_pkg.sv
 dv/node/node_tb_pkg.sv
 dv/node/node_bench.sv
 dv/node/tb_node.sv

@@ -12,5 +12,7 @@ rtl/core/cpn_decomp.sv
 rtl/core/cpn_compactor.sv
 rtl/core/cpn_seq.sv
 
+dv/common/cpn_prng_pkg.sv
+dv/model/cpn_model_pkg.sv
 dv/seq/seq_tb_pkg.sv
 dv/seq/tb_seq.sv

@@ -8,37 +8,7 @@ package seq_tb_pkg;
 
   typedef logic [ChainLen-1:0] chain_t;
 
-  // splitmix64, so that a seed gives the same stimulus in every simulator
-  class prng;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = seed;
-    endfunction
-
-    function longint unsigned next();
-      longint unsigned z;
-      state = state + 64'h9E37_79B9_7F4A_7C15;
-      z = state;
-      z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-      z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
-      return z ^ (z >> 31);
-    endfunction
-
-    function int unsigned below(int unsigned n);
-      if (n == 0) return 0;
-      return int'(next() % longint'(n));
-    endfunction
-
-    function int unsigned range(int unsigned lo, int unsigned hi);
-      if (hi <= lo) return lo;
-      return lo + below(hi - lo + 1);
-    endfunction
-
-    function bit percent(int unsigned p);
-      return below(100) < p;
-    endfunction
-  endclass
+  typedef cpn_prng_pkg::prng prng;
 
   function automatic int unsigned word_width(mode_e mode);
     return (mode == ModeCompare) ? CompareWordBits : StreamWordBits;
@@ -48,25 +18,11 @@ package seq_tb_pkg;
     return mask_reload ? mask_words(mode) : 0;
   endfunction
 
-  // ring generator step of the per-core stream format
-  function automatic logic [RingW-1:0] ring_next(logic [RingW-1:0] ring,
-                                                 logic [NumChannels-1:0] channels);
-    logic [RingW-1:0] next;
-    next[0] = ring[RingW-1];
-    for (int i = 1; i < RingW; i++) begin
-      next[i] = ring[i-1] ^ (ring[RingW-1] & cpn_ring_table_pkg::FeedbackMask[i]);
-    end
-    for (int k = 0; k < NumChannels; k++) begin
-      if (channels[k]) next[cpn_ring_table_pkg::InjectPos[k]] = !next[cpn_ring_table_pkg::InjectPos[k]];
-    end
-    return next;
-  endfunction
-
+  // chain inputs of the phase shifter, from the reference model
   function automatic logic [NumChains-1:0] phase_shift(logic [RingW-1:0] ring);
     logic [NumChains-1:0] inputs;
     for (int i = 0; i < NumChains; i++) begin
-      inputs[i] = ring[cpn_ring_table_pkg::PhaseTap[i][0]] ^ ring[cpn_ring_table_pkg::PhaseTap[i][1]]
-          ^ ring[cpn_ring_table_pkg::PhaseTap[i][2]];
+      inputs[i] = cpn_model_pkg::phase_bit(ring, i);
     end
     return inputs;
   endfunction

@@ -545,10 +545,10 @@ module tb_seq;
       end
     end else if (index < masks + InitWords) begin
       if (index == masks) ring = '0;
-      ring = ring_next(ring, item.data[NumChannels-1:0]);
+      ring = cpn_model_pkg::ring_step(ring, item.data[NumChannels-1:0]);
     end else begin
       if (capture_pending) report("shift word taken before the capture of the pattern ended");
-      ring = ring_next(ring, item.data[NumChannels-1:0]);
+      ring = cpn_model_pkg::ring_step(ring, item.data[NumChannels-1:0]);
       if (index == masks + InitWords) begin
         active_mask = staging_mask;
         active_known = staging_known;
