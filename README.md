@@ -42,14 +42,14 @@ CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets
 
 | Step | Make target | What it does | Time, 2 cores | Time, 6 cores | Result |
 | --- | --- | --- | --- | --- | --- |
-| Lint | `make lint` | Verilator `-Wall` and slang at 2, 16 and 24 cores, with the waivers of `rtl/lint/waivers.vlt` | 39 s | 36 s | passed |
+| Lint | `make lint` | Verilator `-Wall` and slang at 2, 16 and 24 cores, with the waivers of `rtl/lint/waivers.vlt` | 39 s | 37 s | passed |
 | Elaboration | `make elab` | The elaboration check of synthesis at 2, 16 and 24 cores, which refuses latches, combinational loops, and undriven or multiply driven nets | 1 s | 1 s | passed |
-| Tests | `make test` | The regression list: top level at 2, 16 and 24 cores, node, sequencer, APB and TAP benches, Verilator runs, formal harnesses in simulation, pattern tool and register header checks | 883 s | 522 s | 220 passed, 0 failed, none listed |
-| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test | 56 s | 88 s | 29 killed, `M029` waived and listed (see below) |
-| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 339 s | 378 s | 23 of 23 proofs |
-| Payload share | `make payload-share` | The two 200-pattern payload-share runs at 16 tiles, in Verilator, with the shares printed | 126 s | 107 s | 2 passed, 0 failed |
-| Coverage | `make coverage` | Verilator line and branch coverage of the RTL and the test plan's cover points. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | 118 s | 84 s | 96.1 % of lines, 92.8 % of branches, 58 of 58 cover points hit |
-| Whole run | `.ci/run` | All of the above | 1,648 s | 721 s | 278 passed, 0 failed |
+| Tests | `make test` | The regression list: top level at 2, 16 and 24 cores, node, sequencer, APB and TAP benches, Verilator runs, formal harnesses in simulation, pattern tool and register header checks | 883 s | 489 s | 220 passed, 0 failed, none listed |
+| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test | 56 s | 83 s | 29 killed, `M029` waived and listed (see below) |
+| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 339 s | 349 s | 23 of 23 proofs |
+| Payload share | `make payload-share` | The two 200-pattern payload-share runs at 16 tiles, in Verilator, with the shares printed | 126 s | 115 s | 2 passed, 0 failed |
+| Coverage | `make coverage` | Verilator line and branch coverage of the RTL and the test plan's cover points. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | 118 s | 77 s | 96.1 % of lines, 92.8 % of branches, 58 of 58 cover points hit |
+| Whole run | `.ci/run` | All of the above | 1,648 s | 698 s | 278 passed, 0 failed |
 
 These targets run outside CI:
 
@@ -94,7 +94,7 @@ Every figure of the requirements is listed below with the make target that measu
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 29 killed, none proved equivalent, 1 waived (`M029`) | `make mutants` |
 | Mutant lines in control logic | half of the 30 | 20 control and 10 datapath rows by the draw script's classes, counted in the table, not by a target. Not half, and listed in the known issues | none |
 | Protocol models | each within 5 minutes, no error | epoch model 93 s and tile-control model under 1 s, no error, each of the 26 faulty variants caught | `make model` |
-| CI run | about 30 minutes | 721 s pinned to 6 cores and 1,648 s pinned to 2 cores of a shared 8-core machine | `.ci/run` |
+| CI run | about 30 minutes | 698 s pinned to 6 cores and 1,648 s pinned to 2 cores of a shared 8-core machine | `.ci/run` |
 | Synthesis at 16 cores, ASAP7 slow corner, 400 MHz | no negative slack | 268,680 cells, worst setup slack +151.9 ps | `make synth` |
 | Synthesis at 24 cores, same corner and clock | no negative slack | 393,373 cells, worst setup slack +165.5 ps | `make synth` |
 | Cells in one layout | at most 40,000 | 38,343 after synthesis at 2 cores (46,777 logic cells after layout) | `make pnr` |
