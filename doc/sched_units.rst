@@ -1,0 +1,119 @@
+Field test scheduler units
+==========================
+
+``cpn_sched_top`` holds seven units, all in the ``clk_i`` domain. The types
+named below are those of ``cpn_sched_pkg``. Every single-cycle input named
+"pulse" is high for one cycle per event.
+
+.. code-block:: none
+
+   APB slave --> regs --------------------------------------------------> irq_o
+                  |  ^ results                     ^
+                  v  |                             | overdue, hold, due
+                 pick --- pick --> cmd ---------> apb master ---------> network registers
+                  tile_idle_i      |  |  \
+                                   |  |   rewriter cmd, abort, done
+                  AXI4 <--- dma ---+  |            |
+                                   \--+--> rewrite ---------------------> stream out
+                                                   | sent
+                                          return <------------------------ stream in
+
+Registers (``cpn_sched_regs``)
+------------------------------
+
+The APB slave and every register of the interface specification. It keeps
+the per-tile results, the counters other than ``OVERDUE_CNT``, the log and
+the interrupt status. It sends ``run_now_set_o``, ``hold_clear_o``,
+``overdue_clear_o``, ``stopped_clear_o``, ``counter_clear_o`` and ``abort_o``
+as pulses, one cycle after the write is performed. ``result_valid_i`` is a
+pulse with the ``run_result_t`` of a finished run.
+
+Scheduler (``cpn_sched_pick``)
+------------------------------
+
+The prescaler (``tick_o`` is a pulse), per-tile countdowns, due flags, grace
+counts and overdue flags, the idle synchronizers, the run-now requests, the
+hold-off bits, ``STATUS.STOPPED`` and ``OVERDUE_CNT``. It raises
+``pick_valid_o`` with ``pick_tile_o`` and keeps both until ``pick_ready_i``.
+The pick is registered, so it is made from the flags of the cycle before.
+``pick_ready_i`` is high only while the command unit is idle, and a pick
+takes effect in the cycle where both are high. A ``result_valid_i`` with
+ERROR sets the tile's hold-off bit, and with ``ERR_APB_TIMEOUT`` also
+``stopped_o``. ``overdue_event_o`` is a pulse when one or more tiles became
+overdue.
+
+Command unit (``cpn_sched_cmd``)
+--------------------------------
+
+It takes a pick, runs the run sequence of the interface specification and
+gives ``result_valid_o`` as a pulse at the end. ``busy_o`` is high from the
+pick to the result pulse, inclusive. It latches the run's register values at
+the pick.
+
+It fetches commands through the read DMA: one request of one word for the
+first word of a command, then one request for its further words.
+``route_stream_o`` is low during fetches, so the DMA words come to
+``word_valid_i``. For a ``STREAM`` command it raises ``route_stream_o``,
+requests the image from the DMA and hands ``rw_cmd_o`` to the rewriter.
+
+Towards the rewriter ``rw_start_o`` is a pulse at run start, after the
+``EPOCH`` read, with ``rw_tile_o`` and ``rw_epoch_o`` (the value read) valid
+in the same cycle. ``rw_cmd_valid_o`` and ``rw_cmd_ready_i`` hand over one
+operation: ``RwOpReset`` (the reset sequence) or ``RwOpStream``. ``rw_abort_o``
+is a pulse that ends the current stream with filler. ``rw_done_i`` is a pulse
+when the operation is complete and every word of it has been accepted at
+``out_ready_i``, with ``rw_status_i`` giving the first error and its flash
+address.
+
+Towards the return checker ``rc_clear_o`` is a pulse at run start that
+zeroes every count. ``rc_start_o`` is a pulse when a ``STREAM`` or reset
+sequence begins. ``rc_wait_o`` is a pulse when the rewriter is done and the
+wait begins. ``rc_drain_o`` is a level during the wait of the error sequence.
+``rc_done_i`` is a pulse with ``rc_status_i`` that ends the wait.
+
+After an error with the DMA active it pulses ``dma_abort_o`` and waits for
+``dma_idle_i`` before the next request.
+
+Read DMA (``cpn_sched_dma``)
+----------------------------
+
+``req_i`` asks for ``words`` 32-bit words from the word-aligned byte
+``addr``. ``req_ready_o`` is high when no request is in progress. The DMA
+splits a request into INCR bursts of at most 16 beats that never cross a
+4 KB boundary, keeps at most four bursts outstanding, and issues a burst only
+when its FIFO has room for every beat of it, so ``rready_o`` stays high. It
+hands out the requested words in address order on ``word_o``, each with the
+response of its beat and ``last`` on the final word of the request. With
+64-bit data the half beats outside the request are dropped. ``abort_i`` is a
+pulse: the DMA stops issuing bursts, drops its FIFO and the data of every
+outstanding burst. ``idle_o`` is high when no burst is outstanding, the FIFO
+is empty and no request is in progress. A word with an error response ends
+nothing in the DMA; the consumer decides.
+
+Rewriter (``cpn_sched_rewrite``)
+--------------------------------
+
+It parses, checks and rewrites the words of a ``STREAM`` as the interface
+specification describes, generates the reset sequence and the filler, and
+drives the stream output through a skid buffer. It allocates epochs and
+keeps the epoch map, both set up by ``start_i``. ``sent_o`` carries a pulse
+per kind when the first word of a packet is accepted at ``out_ready_i``. When
+it finds an error it takes no further words, completes the open packet, and
+reports done.
+
+Return checker (``cpn_sched_return``)
+-------------------------------------
+
+It frames and checks the egress stream as the interface specification
+describes and compares its counts with the ``sent_i`` pulses. The return
+timer and the outcome table of the interface specification are its own.
+With ``drain_i`` the wait ends only on equal counts or on the timeout, and
+the status is then ignored by the command unit.
+
+APB master (``cpn_sched_apb``)
+------------------------------
+
+One access at a time. ``req_ready_o`` is high when no access is in progress.
+``rsp_valid_o`` is a pulse with the read data, the error flag and the
+timeout flag. ``timeout_i`` is the access limit in cycles of the access
+phase.
