@@ -11,9 +11,13 @@ packet format of the stream specification (Stream and packets) with the
 network and can drive any source of that format.
 
 Every port is synchronous to ``clk_i``, and ``rst_ni`` is the one
-asynchronous active-low reset. While ``rst_ni`` is low the block accepts no
-transfer on any port: ``pready_o``, ``in_ready_o``, ``rready_o`` are low and
-``out_valid_o``, ``arvalid_o`` and ``m_psel_o`` are low. The scheduler's
+active-low reset. It takes effect at once and is released inside the block
+by a two-flop synchronizer, so the logic leaves reset on the second rising
+edge of ``clk_i`` after ``rst_ni`` rises. While the logic is in reset the
+block accepts no transfer on any port: ``pready_o``, ``in_ready_o`` and
+``rready_o`` are low, and ``out_valid_o``, ``arvalid_o`` and ``m_psel_o`` are
+low. An APB transfer that starts in the first cycle after ``rst_ni`` rises
+waits until the logic has left reset and is then served. The scheduler's
 reset must be asserted together with the network's bus reset, because a
 reset of the scheduler alone in mid-packet leaves the network's ingress
 waiting for the rest of the packet.

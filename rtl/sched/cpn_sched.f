@@ -6,6 +6,7 @@ rtl/sched/cpn_sched_pkg.sv
 
 // shared units
 rtl/common/cpn_sync.sv
+rtl/common/cpn_rst_sync.sv
 rtl/common/cpn_skid.sv
 rtl/common/cpn_fifo.sv
 rtl/bus/cpn_crc32.sv

@@ -60,6 +60,15 @@ module cpn_sched_top
   input  logic                     m_pslverr_i
 );
 
+  // reset, asserted at once and released on a clock edge
+  logic                                rst_n;
+
+  cpn_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
   // register file to scheduler
   logic                                sched_enable;
   logic [PrescaleW-1:0]                prescale;
@@ -147,7 +156,7 @@ module cpn_sched_top
     .NumTiles(NumTiles)
   ) u_regs (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (rst_n),
     .psel_i            (psel_i),
     .penable_i         (penable_i),
     .pwrite_i          (pwrite_i),
@@ -192,7 +201,7 @@ module cpn_sched_top
     .NumTiles(NumTiles)
   ) u_pick (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (rst_n),
     .tile_idle_i       (tile_idle_i),
     .enable_i          (sched_enable),
     .prescale_i        (prescale),
@@ -223,7 +232,7 @@ module cpn_sched_top
     .NumTiles(NumTiles)
   ) u_cmd (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (rst_n),
     .pick_valid_i      (pick_valid),
     .pick_tile_i       (pick_tile),
     .pick_ready_o      (pick_ready),
@@ -277,7 +286,7 @@ module cpn_sched_top
     .AxiDataW(AxiDataW)
   ) u_dma (
     .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
+    .rst_ni       (rst_n),
     .req_valid_i  (dma_req_valid),
     .req_i        (dma_req),
     .req_ready_o  (dma_req_ready),
@@ -304,7 +313,7 @@ module cpn_sched_top
 
   cpn_sched_rewrite u_rewrite (
     .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
+    .rst_ni       (rst_n),
     .start_i      (rw_start),
     .tile_i       (rw_tile),
     .epoch_i      (rw_epoch),
@@ -325,7 +334,7 @@ module cpn_sched_top
 
   cpn_sched_return u_return (
     .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
+    .rst_ni     (rst_n),
     .in_data_i  (in_data_i),
     .in_valid_i (in_valid_i),
     .in_ready_o (in_ready_o),
@@ -341,7 +350,7 @@ module cpn_sched_top
 
   cpn_sched_apb u_apb (
     .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
+    .rst_ni      (rst_n),
     .req_valid_i (apb_req_valid),
     .req_i       (apb_req),
     .req_ready_o (apb_req_ready),
@@ -369,12 +378,12 @@ module cpn_sched_top
   end
 
   // ports
-  `CPN_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
-  `CPN_ASSERT_KNOWN(ArvalidKnown, arvalid_o, clk_i, rst_ni)
-  `CPN_ASSERT_KNOWN(MasterSelKnown, m_psel_o, clk_i, rst_ni)
-  `CPN_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
-  `CPN_ASSERT(InReadyAlways, in_ready_o, clk_i, rst_ni)
+  `CPN_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_n)
+  `CPN_ASSERT_KNOWN(ArvalidKnown, arvalid_o, clk_i, rst_n)
+  `CPN_ASSERT_KNOWN(MasterSelKnown, m_psel_o, clk_i, rst_n)
+  `CPN_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_n)
+  `CPN_ASSERT(InReadyAlways, in_ready_o, clk_i, rst_n)
   `CPN_ASSERT(OutHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o),
-              clk_i, rst_ni)
+              clk_i, rst_n)
 
 endmodule
