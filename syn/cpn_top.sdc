@@ -1,21 +1,4 @@
-# Times are in ps and loads in fF, the units of the ASAP7 libraries.
-#
-# Timed at every stage: every register-to-register path within a clock,
-# every data port against its own clock, and the words that cross between
-# the clocks beside a synchronized handshake bit, under a max-delay limit.
-#
-# Timed once the reset nets are buffered (TIME_RESET_PINS set): recovery and
-# removal at the reset pins, with presetn_i against pclk_i, and the
-# reset-to-output paths of the bus and tile-control reset domains. Both
-# domains are cleared by synchronous-assert reset synchronizers on clk_i, so
-# a path from a synchronizer through the reset pin of a register in one
-# domain into a register of the other domain is an ordinary data path.
-#
-# Never timed: the synchronizer inputs, paths from rst_ni, tile_ctl_rst_ni,
-# trst_ni and the tile acknowledge inputs, hold between the clocks, and
-# reset-to-output paths that end in the domain they started in.
-
-# clocks: bus 400 MHz, APB 50 MHz, TAP 20 MHz
+# clocks in ps, the time unit of the ASAP7 libraries: bus 400 MHz, APB 50 MHz, TAP 20 MHz
 set bus_period 2500
 set apb_period 20000
 set tap_period 50000
@@ -53,7 +36,7 @@ set_input_delay -min 500 -clock tck_i $tap_inputs
 set_output_delay -max [expr {0.2 * $tap_period}] -clock tck_i $tap_outputs
 set_output_delay -min 0 -clock tck_i $tap_outputs
 
-# port drive and load
+# port drive, and loads in fF
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
   [concat $bus_inputs $ack_inputs $apb_inputs $tap_inputs $reset_inputs]
 set_load 2 [all_outputs]
@@ -141,9 +124,10 @@ set time_reset_pins [expr {[info exists ::env(TIME_RESET_PINS)] && $::env(TIME_R
 if {!$time_reset_pins} {
   set_false_path -to [all_registers -async_pins]
 } else {
-  # A register cleared by a synchronous-assert reset can feed a register of
-  # the other reset domain on the same clock, and only the paths through the
-  # set and reset pins show that.
+  # Both reset domains on clk_i are cleared by synchronous-assert reset
+  # synchronizers, so a path from one synchronizer through the reset pin of a
+  # register of its domain into a register of the other domain is an ordinary
+  # data path. Only the timing arcs through the set and reset pins show it.
   set sta_preset_clear_arcs_enabled 1
 
   # A path through a reset pin into a register cleared by the same
