@@ -68,6 +68,9 @@ Reset of one domain alone
        running: they see the test request fall and run the normal restore
        sequence (tile reset, isolation release, fabric restore), and an OCC
        request already raised is held until its acknowledge arrives or times out.
+       The timeout registers return to the reset values given by the
+       parameters of ``cpn_top``, and a controller's waits that had begun
+       keep the timeouts they took. Later waits take the reset values.
        An APB access in progress is ended with PSLVERR, and accesses made while
        the bus domain is in reset are answered with PSLVERR and not performed,
        within the window given in the interface section (Register access near

@@ -402,6 +402,13 @@ In compare mode the mismatch bits are ``(compacted xor expected) and not compare
 mask``. A shift word with any mismatch bit set sets ``fail_o``. The flag stays
 set until ``fail_clear_i``, and a set in the same cycle as the clear wins.
 
+Every other set of the flag in a stream test is a one-cycle event: a
+``capture_err_i`` pulse, the sequencer's entry into its error state and the
+loss of the permit (see below). The flag is never set again from the error
+state while it lasts, so a clear written while the sequencer waits there for
+its end marker sticks. A refusal is the exception: it sets the flag in every
+cycle in which it holds, as described next.
+
 A core refused its test permit must not read as a pass. ``fail_o`` is also set
 two cycles after any cycle in which the node's refusal (``refuse_i``, or the
 owner is Lbist) is high while the pending set or the active set names the
@@ -503,10 +510,11 @@ Loss of the permit
 A stream test that has had the permit and loses it while the core is still
 active in the node's active set ran on a tile that the tile controller may
 have reset, as after that controller's own reset. The slice then ends the
-test as after a capture timeout: the sticky fail flag is set, the sequencer
-enters its error state, raises no scan enable, shift or capture again, and
-returns a zero out word for every shift word until the end marker of a layout
-that turns the core off. A core that is joining and has not had the permit is
+test as after a capture timeout. The sticky fail flag is set once, two
+cycles after the first cycle with ``grant_i`` low. The sequencer enters its
+error state, raises no scan enable, shift or capture again, and returns a zero
+out word for every shift word until the end marker of a layout that turns the
+core off. A core that is joining and has not had the permit is
 not affected. An LBIST run that loses the permit while it shifts ends at once
 (see Scan held off), and one that loses it between shifts ends at its next
 capture, which the controller answers with an error.
@@ -524,10 +532,10 @@ on the next edge, whatever the state would otherwise have been.
 
 * The sequencer enters its error state, as after a capture error, and answers
   every later word with a zero word until an end marker.
-* In a stream test the sticky fail flag is set two cycles later, from the
-  sequencer's error state, so the core's compare result never reads as a
-  pass. The flag stays set while the sequencer waits in its error state for
-  the end marker.
+* In a stream test the sticky fail flag is set two cycles later, on the
+  sequencer's entry into its error state, so the core's compare result never
+  reads as a pass. The flag is set once per entry, so a clear written while
+  the sequencer waits in its error state for the end marker sticks.
 * In an LBIST run the LBIST controller sees the sequencer's error state one
   cycle later, takes one more word, which the sequencer answers with a zero
   word, and then sends its end marker, so the run ends with pass low. When

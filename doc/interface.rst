@@ -1,9 +1,48 @@
 Interface
 =========
 
-``cpn_top`` has one parameter, ``NumCores`` (1 to 24, default 16). Per-core
-ports are packed arrays indexed by node number, and ``scan_in_o[c][i]`` and
-``scan_out_i[c][i]`` belong to chain ``i`` of core ``c``.
+Per-core ports of ``cpn_top`` are packed arrays indexed by node number, and
+``scan_in_o[c][i]`` and ``scan_out_i[c][i]`` belong to chain ``i`` of core
+``c``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``NumCores``
+     - 1 to 24
+     - 16
+     - number of cores
+   * - ``TimeoutScale``
+     - 0 to 3
+     - 0
+     - reset value of ``TIMEOUT_SCALE``
+   * - ``DrainTimeout``
+     - 2 to 65,535
+     - 4,096
+     - reset value of ``DRAIN_TIMEOUT``
+   * - ``IsoTimeout``
+     - 2 to 65,535
+     - 1,024
+     - reset value of ``ISO_TIMEOUT``
+   * - ``ResetTimeout``
+     - 2 to 65,535
+     - 1,024
+     - reset value of ``RESET_TIMEOUT``
+   * - ``OccTimeout``
+     - 2 to 65,535
+     - 256
+     - reset value of ``OCC_TIMEOUT``
+
+Elaboration stops with an error when a parameter is out of its range. The
+timeouts are counts of ``2^TimeoutScale`` bus cycles (see Registers, Tile
+timeouts).
 
 Ports
 -----

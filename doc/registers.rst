@@ -36,7 +36,7 @@ diagnosis entries (0 to 3) and ``k`` the LBIST mask words (0 to 7).
      - ``0x00000002``
    * - ``0x00C``
      - ``ERR``
-     - W1C, bits 9:7 RO
+     - W1C, bits 9:7, 12 and 13 RO
      - ``0x00000000``
    * - ``0x010``
      - ``IRQ_EN``
@@ -54,6 +54,26 @@ diagnosis entries (0 to 3) and ``k`` the LBIST mask words (0 to 7).
      - ``EPOCH``
      - RO
      - ``0x00000000``
+   * - ``0x020``
+     - ``TIMEOUT_SCALE``
+     - RW
+     - ``TimeoutScale`` (``0x00000000``)
+   * - ``0x024``
+     - ``DRAIN_TIMEOUT``
+     - RW, count 2 or more
+     - ``DrainTimeout`` (``0x00001000``)
+   * - ``0x028``
+     - ``ISO_TIMEOUT``
+     - RW, count 2 or more
+     - ``IsoTimeout`` (``0x00000400``)
+   * - ``0x02C``
+     - ``RESET_TIMEOUT``
+     - RW, count 2 or more
+     - ``ResetTimeout`` (``0x00000400``)
+   * - ``0x030``
+     - ``OCC_TIMEOUT``
+     - RW, count 2 or more
+     - ``OccTimeout`` (``0x00000100``)
    * - ``0x100``
      - ``STAGE_EPOCH``
      - RW
@@ -77,7 +97,7 @@ diagnosis entries (0 to 3) and ``k`` the LBIST mask words (0 to 7).
    * - ``0x400 + 0x100 * c``
      - ``CORE_STATUS(c)``
      - mixed
-     - ``0x00000000``
+     - ``0x00000000`` once the tile controller is idle
    * - ``0x404 + 0x100 * c``
      - ``CORE_SETTLE(c)``
      - RW
@@ -136,12 +156,14 @@ diagnosis entries (0 to 3) and ``k`` the LBIST mask words (0 to 7).
      - ``0xFFFFFFFF``
 
 Every other address is unmapped. This includes unaligned addresses, the global
-offsets ``0x020`` to ``0x0FC``, ``0x110`` to ``0x13C`` and ``0x140 + 4 *
+offsets ``0x034`` to ``0x0FC``, ``0x110`` to ``0x13C`` and ``0x140 + 4 *
 NumCores`` to ``0x3FC``, the offsets ``0x50`` to
 ``0x5C`` and ``0x80`` to ``0xFC`` of a core window, and every window with ``c``
 equal to or above ``NumCores``. Reserved bits read as zero and writes to them are
 ignored. A write to a read-only register is ignored and completes without an
-error.
+error. The reset values of the timeout registers are parameters of
+``cpn_top`` (see Interface, Parameters), and the values in parentheses are
+their defaults.
 
 Global registers
 ----------------
@@ -230,11 +252,21 @@ describes.
      - ``LAYOUT_LOST``
      - a loss dropped node 0's pending set or retired its active set (see
        Epoch protocol, Losses)
+   * - 12
+     - ``STRAY_ACK``
+     - read-only OR of bit 12 (``STRAY_ACK``) of every ``CORE_STATUS(c)``
+   * - 13
+     - ``CAPTURE_REFUSED``
+     - read-only OR of bit 13 (``CAPTURE_REFUSED``) of every
+       ``CORE_STATUS(c)``
 
 Bits 6:0, 10 and 11 are sticky. Each is set by a one-cycle event and is
 cleared by writing 1 to it. When an event and a clearing write meet in the
-same cycle the bit stays set, so no event is lost. Bits 9:7 follow the
-per-core bits one cycle later and are cleared only by clearing those.
+same cycle the bit stays set, so no event is lost. Bits 9:7, 12 and 13 follow
+the per-core bits one cycle later and are cleared only by clearing those.
+``CORE`` (bit 7) remains the OR of bits 4:1 of the cores. A stray acknowledge
+and a refused capture set only bits 12 and 13, so enabling bit 7 alone gives
+no interrupt for them.
 
 .. list-table:: ``IRQ_EN``
    :header-rows: 1
@@ -242,14 +274,14 @@ per-core bits one cycle later and are cleared only by clearing those.
    * - Bits
      - Field
      - Meaning
-   * - 11:0
+   * - 13:0
      - ``ENABLE``
      - one enable per bit of ``ERR``
 
-``irq_o`` is the registered OR of ``ERR[11:0]`` ANDed with ``IRQ_EN[11:0]``. It
-rises one cycle after an enabled bit is set (two cycles for bits 9:7) and
-falls one cycle after the last enabled bit is cleared (two cycles for bits
-9:7). Enabling bit 8 gives an interrupt at the end of every LBIST run, and
+``irq_o`` is the registered OR of ``ERR[13:0]`` ANDed with ``IRQ_EN[13:0]``. It
+rises one cycle after an enabled bit is set (two cycles for bits 9:7, 12 and
+13) and falls one cycle after the last enabled bit is cleared (two cycles for
+bits 9:7, 12 and 13). Enabling bit 8 gives an interrupt at the end of every LBIST run, and
 enabling bit 11 one at every loss that leaves a source without its layout.
 
 .. list-table:: ``STALE_CNT`` and ``CRC_CNT``
@@ -288,6 +320,58 @@ clear, so the counter then reads 1.
    * - 12
      - ``PENDING_VALID``
      - node 0 has a pending set
+
+Tile timeouts
+-------------
+
+The drain, isolation, tile reset and OCC timeouts of every tile controller
+(see Tile control, Timeouts and errors) are held in five global registers.
+Each of the four timeout registers holds a count ``N``, and the timeout in bus
+cycles is ``N * 2^SHIFT``, where ``SHIFT`` is the shared prescaler of
+``TIMEOUT_SCALE``. Every core uses the same four timeouts.
+
+.. list-table:: ``TIMEOUT_SCALE``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``SHIFT``
+     - every timeout count is multiplied by ``2^SHIFT`` (1, 2, 4 or 8). Every
+       value is accepted.
+
+.. list-table:: ``DRAIN_TIMEOUT``, ``ISO_TIMEOUT``, ``RESET_TIMEOUT``, ``OCC_TIMEOUT``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``COUNT``
+     - timeout count ``N``, 2 to 65,535. The timeout is ``N * 2^SHIFT`` bus
+       cycles.
+
+The range is 2 to 524,280 cycles, which is 5 ns to 1.31 ms at 400 MHz, so a
+drain timeout of 1 ms is ``COUNT`` 50,000 with ``SHIFT`` 3. The minimum count
+of 2 is the depth of the acknowledge synchronizer, because a shorter wait
+would end before any acknowledge could be seen. A write whose bits 15:0 are
+below 2 is refused, so it is not performed and ends with an error. Bits 31:16
+of the written word are ignored.
+
+The register file shifts each count by ``SHIFT`` in a register stage of its
+own and hands the four timeouts in cycles to every tile controller, where
+each wait takes its timeout in the cycle before it begins and keeps it to its
+end (see Tile control, Handshakes). A write therefore changes every wait that
+begins three or more cycles after the write is performed, and no wait that
+has already begun. A change of ``SHIFT`` changes all four timeouts in the same
+way.
+
+The reset values are the parameters ``TimeoutScale``, ``DrainTimeout``,
+``IsoTimeout``, ``ResetTimeout`` and ``OccTimeout`` of ``cpn_top``. Elaboration
+stops with an error if a count parameter is below 2 or above 65,535, or if
+``TimeoutScale`` is above 3. A bus reset returns the registers to these values
+and leaves every wait already begun as it is.
 
 Configuration staging
 ---------------------
@@ -438,9 +522,8 @@ slice reads them from the start of a run to its end (see Logic BIST, Run).
    * - 3
      - ``RESTORE_TIMEOUT``
      - W1C
-     - a handshake of the restore sequence timed out and the tile was left
-       isolated, or a drain, isolation or tile reset acknowledge timed out
-       outside the step that waits on it (a lost or stray acknowledge)
+     - a wait of the restore sequence timed out and the tile was left
+       isolated
    * - 4
      - ``LBIST_REFUSED``
      - W1C
@@ -470,12 +553,42 @@ slice reads them from the start of a run to its end (see Logic BIST, Run).
      - ``WRITE_REFUSED``
      - W1C
      - a write to this window was refused because the core was not idle
+   * - 12
+     - ``STRAY_ACK``
+     - W1C
+     - a drain, isolation or tile reset acknowledge timed out outside the step
+       that waits on it and outside the restore (a lost or stray
+       acknowledge)
+   * - 13
+     - ``CAPTURE_REFUSED``
+     - W1C
+     - a capture request was answered with an error because the isolation
+       acknowledge was low under the test permit. In a stream test ``FAIL``
+       is set as well.
+   * - 15:14
+     - ``TILE_PHASE``
+     - RO
+     - the tile controller's phase: 0 idle, 1 in a test, 2 restoring. 3 is
+       never shown.
 
-Bits 3:1 are set by one-cycle error events from the core's tile controller,
-bits 4 and 5 by the slice's ``lbist_refused_o`` and ``lbist_done_o`` pulses,
-and bit 11 by a refused write. An event and a clearing write in the same
-cycle leave the bit set. Bits 6, 7, 8 and 10:9 are live copies of the slice
-and the tile controller.
+Bits 3:1, 12 and 13 are set by one-cycle events from the core's tile
+controller, bits 4 and 5 by the slice's ``lbist_refused_o`` and
+``lbist_done_o`` pulses, and bit 11 by a refused write. An event and a
+clearing write in the same cycle leave the bit set. Bits 6, 7, 8, 10:9 and
+15:14 are live copies of the slice and the tile controller. The tile
+controller's events and its phase are described in Tile control, Timeouts and
+errors, and Phase.
+
+``TILE_PHASE`` shows the controller's step one cycle late, and an event of
+the controller reaches its status bit two cycles after it happens, so a read
+that shows phase 0 after a restore also shows every timeout of that restore
+in ``RESTORE_TIMEOUT``. Software that needs the outcome of a restore polls
+``CORE_STATUS`` until ``OWNER`` and ``TILE_PHASE`` both read 0 and takes
+``RESTORE_TIMEOUT`` from that read. A restore that waits for a missing
+acknowledge keeps the phase at 2. During the controller's start-up check,
+after ``tile_ctl_rst_ni`` or at power-up, the phase reads 2 for a few cycles,
+so ``CORE_STATUS`` reads ``0x00008000`` then and ``0x00000000`` once the tile
+controller is idle.
 
 .. list-table:: ``CORE_SETTLE(c)``
    :header-rows: 1
@@ -584,6 +697,9 @@ every access it takes exactly once, in the order the accesses were taken.
      - ignored, no error
    * - write of 3 to ``WIDTH[1:0]``
      - not performed, error
+   * - write of a count below 2 to ``DRAIN_TIMEOUT``, ``ISO_TIMEOUT``,
+       ``RESET_TIMEOUT`` or ``OCC_TIMEOUT``
+     - not performed, error
    * - write of an LBIST run register of a core that is not idle
      - not performed, error, ``WRITE_REFUSED`` set
    * - write of the staging group while a launch is outstanding
@@ -625,7 +741,7 @@ in the last cycle of the access phase, together with ``PRDATA`` and
 ``PSLVERR`` is high in these cases:
 
 * the register file answered with an error (unmapped address or refused
-  write);
+  write, such as a timeout count below 2);
 * the transfer started while the bus domain was in reset. It then ends in its
   first access cycle, with no wait state;
 * a reset of the bus domain met the transfer while it was waiting.
@@ -685,11 +801,14 @@ Reset rules
        four cycles of ``clk_i``.
    * - ``tile_ctl_rst_ni`` alone
      - no effect on the registers. The ``GRANTED`` bits fall with the
-       permits.
+       permits, and ``TILE_PHASE`` reads 2 until each controller has
+       finished its start-up check.
 
 The bus reset also ends every LBIST run without a done pulse, returns every
 owner to idle and empties every diagnosis log, so the whole register map
-reads its reset values afterwards.
+reads its reset values afterwards, except ``GRANTED`` and ``TILE_PHASE``. The
+tile controllers are not in the bus domain, and each one that had a test
+withdraws its permit and runs its restore, which ``TILE_PHASE`` shows.
 
 Both ``rst_ni`` and ``presetn_i`` must be asserted at power-up. A transfer
 started in the first cycle after ``presetn_i`` alone is released waits until

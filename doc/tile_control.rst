@@ -48,7 +48,7 @@ Ports
    * - ``drain_timeout_i``, ``iso_timeout_i``, ``reset_timeout_i``,
        ``occ_timeout_i``
      - in
-     - timeouts in cycles
+     - timeouts in cycles (19 bits), from the register file
    * - ``drain_req_o``, ``drain_ack_i``
      - out, in
      - fabric drain handshake
@@ -64,10 +64,16 @@ Ports
    * - ``err_o``
      - out
      - one-cycle error events (refused, OCC timeout, restore timeout)
+   * - ``evt_o``
+     - out
+     - one-cycle events (stray acknowledge, capture refused)
+   * - ``phase_o``
+     - out
+     - the controller's phase (idle, in a test, restoring)
 
 Every output toward the slice and the registers comes straight from a flop.
-The top level connects the default timeouts of the shared package: drain
-4096, isolation 1024, tile reset 1024 and OCC 256 cycles.
+The timeouts come from the global timeout registers (see Registers, Tile
+timeouts), which every core shares.
 
 Handshakes
 ----------
@@ -91,10 +97,17 @@ acknowledge falls and rises again meanwhile.
 
 A wait starts in the first cycle in which the synchronized acknowledge differs
 from the request, and that includes waiting for an acknowledge left high to
-fall before a request may rise. A wait with timeout ``N`` times out in its
-``N + 1``-th cycle, and the error event follows one cycle later. The timeout
-is reported once per wait. The request then stays as it is, and the handshake
-completes normally if the acknowledge comes later.
+fall before a request may rise. A wait with timeout ``N`` cycles times out in
+its ``N + 1``-th cycle, and the error event follows one cycle later. The
+timeout is reported once per wait. The request then stays as it is, and the
+handshake completes normally if the acknowledge comes later.
+
+Each wait takes its timeout from the timeout input in the cycle before the
+wait begins and keeps it to its end, so a register write during a wait changes
+only later waits. The Quiesce wait and the test request's own wait (see
+Timeouts and errors) keep theirs in the same way. A handshake wait that is
+open when the controller leaves its reset takes its timeout at the end of the
+start-up check, two cycles after the reset ends.
 
 After a reset of the controller every synchronized acknowledge reads high
 until its synchronizer has refilled, two cycles after the reset ends, so a
@@ -104,10 +117,9 @@ is outstanding.
 
 Every timeout must be at least 2 cycles, the depth of the acknowledge
 synchronizer, because a shorter one would expire before any acknowledge could
-be seen. The timeouts are constants of the shared package that the top level
-ties to the controller, and the controller stops elaboration with an error if
-one of them is smaller. In simulation an assertion also checks the values on
-the timeout ports.
+be seen. The register file refuses a smaller count, and ``cpn_top`` checks the
+reset values of its timeout parameters at elaboration. In simulation an
+assertion also checks the values on the timeout ports.
 
 Test sequence
 -------------
@@ -149,6 +161,35 @@ Test sequence
 If ``test_req_i`` falls before the permit, the controller releases what it
 has raised (isolation first, then drain) without a tile reset, because the
 tile has seen no scan activity.
+
+Phase
+-----
+
+``phase_o`` tells software where the controller stands. It is registered
+from the step, so it shows the step of the previous cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Phase
+     - Steps
+   * - 0
+     - idle
+     - Idle
+   * - 1
+     - in a test
+     - Drain, Isolate, Granted
+   * - 2
+     - restoring
+     - start-up check, Quiesce, Tile reset, Release isolation, Release drain
+
+Value 3 is never shown. The phase reads 2 from the reset of the controller
+until the end of its start-up check, and a restore that waits for a missing
+acknowledge keeps it at 2. The phase is never 0 in the cycle after a restore
+timeout event, and the event reaches ``CORE_STATUS`` in the cycle after that,
+so a read that shows phase 0 after a restore also shows its timeouts (see
+Registers, Core registers).
 
 The permit needs the drain request up and the isolation handshake complete. A
 drain acknowledge that falls after the drain step does not hold the permit off
@@ -196,7 +237,7 @@ capture already raised completes as usual. The core slice ends its test with
 an error if its sequencer wants scan enable in a cycle with ``scan_allow_o``
 low (see the Core slice document), so a drop never changes a test result
 silently. A drop that lasts longer than the isolation timeout also raises the
-restore timeout event.
+stray acknowledge event.
 
 Timeouts and errors
 -------------------
@@ -215,7 +256,8 @@ Timeouts and errors
      - ``iso_timeout_i``
      - refused, as above. Isolation and drain are then released in order.
    * - drain or isolation acknowledge still awaited after ``test_req_i`` fell
-       in Drain or Isolate (as after a bus reset)
+       in Drain or Isolate (as after a bus reset), including a timeout in the
+       cycle in which ``test_req_i`` falls
      - that handshake's timeout, counted from its request
      - restore timeout event, because the controller is then releasing the
        tile and no test is asked for. The request stays up until its
@@ -233,12 +275,17 @@ Timeouts and errors
    * - drain acknowledge fallen in Isolate or Granted, isolation acknowledge
        fallen in Granted
      - that handshake's timeout
-     - restore timeout event. The test goes on.
-   * - an acknowledge that rises in Idle, or a tile reset acknowledge that
-       rises in Drain, Isolate or Granted
+     - stray acknowledge event. The test goes on.
+   * - a drain, isolation or tile reset acknowledge that rises in Idle, or a
+       tile reset acknowledge that rises in Drain, Isolate or Granted
      - that handshake's timeout
-     - restore timeout event (OCC timeout event for the OCC acknowledge).
-       While the acknowledge stays high, a test request in Idle is refused.
+     - stray acknowledge event. While the acknowledge stays high, a test
+       request in Idle is refused.
+   * - an OCC acknowledge that rises outside a capture, in Idle, Drain,
+       Isolate or Granted
+     - ``occ_timeout_i``
+     - OCC timeout event. While the acknowledge stays high, a test request
+       in Idle is refused.
    * - test request before Drain
      - the request's own limit ``L``, given below
      - refused, as above
@@ -251,11 +298,20 @@ once, so the node holding the core's DATA header does not wait on a tile that
 may never return. ``refuse_o`` stays high until ``test_req_i`` falls, and
 ``grant_o`` and ``refuse_o`` are never high together.
 
-Every drain, isolation and tile reset timeout raises an event. It is the
-refused event when the timeout refuses the test in the step that waits on it,
-and the restore timeout event otherwise. An isolation acknowledge that timed
-out high before Isolate refuses the test on entry to Isolate. Every OCC timeout raises the OCC timeout event, and one
-during the restore raises the restore timeout event as well.
+Every drain, isolation and tile reset timeout raises exactly one event:
+
+* the refused event when it is the wait of the Drain or Isolate step and
+  ``test_req_i`` is high;
+* the restore timeout event when the controller is restoring (start-up check,
+  Quiesce, Tile reset or Release), or when it is the wait of the Drain or
+  Isolate step and ``test_req_i`` is low;
+* the stray acknowledge event otherwise, which is in Idle, Granted, and in
+  Drain or Isolate for a handshake other than the step's own.
+
+An isolation acknowledge that timed out high before Isolate refuses the test
+on entry to Isolate. Every OCC timeout raises the OCC timeout event, and one
+during the restore raises the restore timeout event as well. The Quiesce
+timeout raises the restore timeout event.
 
 An acknowledge that stays high in Idle would otherwise hold a test request off
 for ever, while stage A of the node holds the applying header. Once that
@@ -276,18 +332,30 @@ the controller goes on to Drain. Its limit in cycles is
 ``L = S + 3R + I + D + 20``
 
 where ``S`` is ``settle_i``, ``R``, ``I`` and ``D`` are ``reset_timeout_i``,
-``iso_timeout_i`` and ``drain_timeout_i``, and 20 allows each of the five
-restore steps two cycles above the acknowledge synchronizer depth. A request
-still waiting ``L`` cycles after its wait began is refused in that cycle, as
-for a timed-out acknowledge, unless the controller goes on to Drain in the
-same cycle. The refused event follows a cycle later and ``refuse_o`` two
-cycles later. A restore in which every step meets its own timeout ends well
-within ``L``, so the limit never cuts a legal restore short. Once in Drain the
-request is answered within the drain and isolation timeouts.
+``iso_timeout_i`` and ``drain_timeout_i`` in cycles, and 20 allows each of the
+five restore steps two cycles above the acknowledge synchronizer depth. The
+sum is formed in a register stage that loads in every cycle in which the
+request does not wait and holds while it waits, so the wait keeps the ``L``
+of the cycle before it began. The stage is not loaded until the first cycle
+after the controller's reset, so the wait does not run in that first cycle. A
+request still waiting ``L`` cycles after its wait began is refused in that
+cycle, as for a timed-out acknowledge, unless the controller goes on to Drain
+in the same cycle. The refused event follows a cycle later and ``refuse_o``
+two cycles later. A restore in which every step meets its own timeout ends
+well within ``L``, so the limit never cuts a legal restore short, provided the
+timeouts were not lowered between the start of a restore wait and the start
+of the request's wait. Once in Drain the request is answered within the drain
+and isolation timeouts.
 
-The error events set the ``REFUSED``, ``OCC_TIMEOUT`` and ``RESTORE_TIMEOUT``
-bits of the core's ``CORE_STATUS`` register. No bit of its own reports a lost
-or stray acknowledge outside the restore, so those set ``RESTORE_TIMEOUT``.
+A capture request answered with ``capture_err_o`` while the permit is granted
+and the synchronized isolation acknowledge is low, before its OCC request has
+risen, also raises the capture refused event. A capture without the permit
+and one behind a timed-out OCC handshake raise no event of their own.
+
+The events are one cycle long and come from flops, one cycle after their
+cause (the refused event as described above). They set the ``REFUSED``,
+``OCC_TIMEOUT``, ``RESTORE_TIMEOUT``, ``STRAY_ACK`` and ``CAPTURE_REFUSED``
+bits of the core's ``CORE_STATUS`` register.
 
 Resets
 ------
@@ -298,10 +366,12 @@ Resets
    * - Reset
      - Effect on the controller
    * - ``tile_ctl_rst_ni``
-     - every request to the tile (drain, isolation, tile reset, OCC) drops at
-       once. ``grant_o``, ``scan_allow_o`` and the other outputs toward the
-       slice fall on the second rising edge of ``clk_i`` after the reset is
-       asserted, so scan enable falls one cycle later. This reset is asserted
+     - ``grant_o``, ``scan_allow_o`` and the other outputs toward the slice
+       fall on the second rising edge of ``clk_i`` after the reset is
+       asserted, so scan enable falls one cycle later. Every request to the
+       tile (drain, isolation, tile reset, OCC) falls on the fourth rising
+       edge, when the top asserts the controller's ``rst_ni``. Until then, and
+       at power-up, the request ports hold their previous values. This reset is asserted
        only together with the tiles' own resets.
    * - ``rst_ni`` (bus domain) alone
      - the slice drops ``test_req_i`` and ``capture_req_i``. The controller

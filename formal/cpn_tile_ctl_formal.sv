@@ -321,6 +321,13 @@ module cpn_tile_ctl_formal
     if (checked) begin
 `ifdef ANSWER
       assert (answer_wait_q <= answer_bound);
+      // the held timeouts follow the constant settings once loaded
+      assert (!u_tile.limit_ready || u_tile.drain_limit_q == drain_timeout_i);
+      assert (!u_tile.limit_ready || u_tile.iso_limit_q == iso_timeout_i);
+      assert (!u_tile.limit_ready || u_tile.reset_limit_q == reset_timeout_i);
+      assert (!u_tile.limit_ready || u_tile.occ_limit_q == occ_timeout_i);
+      assert (!u_tile.limit_ready || u_tile.request_limit_q == u_tile.request_sum);
+      assert (u_tile.quiesce_left_q <= reset_timeout_i);
 `elsif RULES
       assert (!scan_en || iso_req);
       assert (!shift || iso_req);

@@ -10,6 +10,11 @@
 #define CPN_STALE_CNT               0x014u
 #define CPN_CRC_CNT                 0x018u
 #define CPN_EPOCH                   0x01Cu
+#define CPN_TIMEOUT_SCALE           0x020u
+#define CPN_DRAIN_TIMEOUT           0x024u
+#define CPN_ISO_TIMEOUT             0x028u
+#define CPN_RESET_TIMEOUT           0x02Cu
+#define CPN_OCC_TIMEOUT             0x030u
 #define CPN_STAGE_EPOCH             0x100u
 #define CPN_STAGE_FRAME             0x104u
 #define CPN_LAUNCH                  0x108u
@@ -78,11 +83,26 @@
 #define CPN_ERR_LBIST_DONE          0x00000100u
 #define CPN_ERR_LBIST_REFUSED       0x00000200u
 #define CPN_ERR_LAYOUT_LOST         0x00000800u
+#define CPN_ERR_STRAY_ACK           0x00001000u
+#define CPN_ERR_CAPTURE_REFUSED     0x00002000u
 #define CPN_ERR_W1C_MASK            0x00000C7Fu
-#define CPN_IRQ_EN_MASK             0x00000FFFu
+#define CPN_IRQ_EN_MASK             0x00003FFFu
 
 /* STALE_CNT and CRC_CNT */
 #define CPN_COUNT_MASK              0x0000FFFFu
+
+/* TIMEOUT_SCALE and the timeout counts, N * 2^SHIFT bus cycles (2 to 524280) */
+#define CPN_TIMEOUT_SCALE_SHIFT_MASK 0x00000003u
+#define CPN_TIMEOUT_SCALE_MAX       3u
+#define CPN_TIMEOUT_COUNT_MASK      0x0000FFFFu
+#define CPN_TIMEOUT_COUNT_MIN       2u
+
+/* timeout reset values with the default parameters of cpn_top */
+#define CPN_TIMEOUT_SCALE_RESET     0u
+#define CPN_DRAIN_TIMEOUT_RESET     4096u
+#define CPN_ISO_TIMEOUT_RESET       1024u
+#define CPN_RESET_TIMEOUT_RESET     1024u
+#define CPN_OCC_TIMEOUT_RESET       256u
 
 /* EPOCH */
 #define CPN_EPOCH_ACTIVE_SHIFT      0u
@@ -107,10 +127,17 @@
 #define CPN_CORE_STATUS_OWNER_SHIFT 9u
 #define CPN_CORE_STATUS_OWNER_MASK  0x00000600u
 #define CPN_CORE_STATUS_WRITE_REFUSED 0x00000800u
-#define CPN_CORE_STATUS_W1C_MASK    0x0000083Eu
+#define CPN_CORE_STATUS_STRAY_ACK   0x00001000u
+#define CPN_CORE_STATUS_CAPTURE_REFUSED 0x00002000u
+#define CPN_CORE_STATUS_TILE_PHASE_SHIFT 14u
+#define CPN_CORE_STATUS_TILE_PHASE_MASK 0x0000C000u
+#define CPN_CORE_STATUS_W1C_MASK    0x0000383Eu
 #define CPN_OWNER_IDLE              0u
 #define CPN_OWNER_STREAM            1u
 #define CPN_OWNER_LBIST             2u
+#define CPN_TILE_PHASE_IDLE         0u
+#define CPN_TILE_PHASE_TEST         1u
+#define CPN_TILE_PHASE_RESTORE      2u
 
 /* CORE_SETTLE(c) */
 #define CPN_CORE_SETTLE_MASK        0x0000000Fu

@@ -77,6 +77,9 @@ module cpn_core_slice
   logic                        node_grant;
   logic                        test_running_q;
   logic                        grant_lost_q;
+  logic                        grant_lost_seen_q;
+  logic                        seq_error_seen_q;
+  logic                        fail_event;
   logic                        scan_lost;
   logic                        node_refuse;
   logic                        node_idle;
@@ -303,7 +306,7 @@ module cpn_core_slice
       .result_fail_o     (result_fail),
       .compacted_o       (compacted),
       .mismatch_o        (mismatch),
-      .fail_set_i        (refused_q || grant_lost_q || ((seq_error || capture_err_i) && !lbist_owned)),
+      .fail_set_i        (refused_q || fail_event),
       .fail_clear_i      (fail_clear_i),
       .fail_o            (fail_o)
   );
@@ -370,6 +373,21 @@ module cpn_core_slice
           !node_grant;
     end
   end
+
+  // The flag is set on the entry into an error, never from the error state,
+  // so a clear written while the sequencer waits for its end marker sticks.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_lost_seen_q <= 1'b0;
+      seq_error_seen_q  <= 1'b0;
+    end else begin
+      grant_lost_seen_q <= grant_lost_q;
+      seq_error_seen_q  <= seq_error;
+    end
+  end
+
+  assign fail_event = (grant_lost_q && !grant_lost_seen_q) ||
+      (((seq_error && !seq_error_seen_q) || capture_err_i) && !lbist_owned);
 
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
@@ -449,6 +467,10 @@ module cpn_core_slice
   `CPN_ASSERT(SliceScanAllowed, !$past(scan_allow_i) |-> !scan_en_o && !shift_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceScanLostFails, scan_lost && !lbist_owned |-> ##2 fail_o, clk_i, rst_ni)
   `CPN_ASSERT(SliceCaptureErrFails, capture_err_i && !lbist_owned |=> fail_o, clk_i, rst_ni)
+  `CPN_ASSERT(SliceGrantLostFails, $rose(grant_lost_q) |=> fail_o, clk_i, rst_ni)
+  `CPN_ASSERT(SliceFailClearSticks, fail_clear_i && seq_error && seq_error_seen_q && !refused_q &&
+              !capture_err_i && !(grant_lost_q && !grant_lost_seen_q) && !result_fail |=> !fail_o,
+              clk_i, rst_ni)
   `CPN_ASSERT(SliceResponsePerWord, resp_valid |-> owed_q != '0, clk_i, rst_ni)
   `CPN_ASSERT(SliceResponseBound, owed_q <= OwedW'(RespDepth), clk_i, rst_ni)
   `CPN_ASSERT(SliceWordHold, node_word_valid && !node_word_ready |=> node_word_valid && $stable

@@ -38,10 +38,16 @@ package cpn_pkg;
   localparam int unsigned WordQueueDepth = 16;
   localparam int unsigned MaxNodeLatency = 6;
 
-  // tile control defaults, in bus cycles
+  // tile control, timeouts as counts of 2^scale bus cycles
   localparam int unsigned SettleW = 4;
   localparam int unsigned DefaultSettle = 2;
-  localparam int unsigned TimeoutW = 16;
+  localparam int unsigned TileSyncStages = 2;
+  localparam int unsigned MinTimeout = TileSyncStages;
+  localparam int unsigned TimeoutCountW = 16;
+  localparam int unsigned TimeoutScaleW = 2;
+  localparam int unsigned MaxTimeoutScale = 3;
+  localparam int unsigned TimeoutW = TimeoutCountW + MaxTimeoutScale;
+  localparam int unsigned DefaultTimeoutScale = 0;
   localparam int unsigned DefaultDrainTimeout = 4096;
   localparam int unsigned DefaultIsoTimeout = 1024;
   localparam int unsigned DefaultResetTimeout = 1024;
@@ -213,6 +219,26 @@ package cpn_pkg;
     logic occ_timeout;
     logic refused;
   } core_err_t;
+
+  // per-core tile events with status bits apart from the error flags
+  typedef struct packed {
+    logic capture_refused;
+    logic stray_ack;
+  } tile_evt_t;
+
+  typedef enum logic [1:0] {
+    TilePhaseIdle    = 2'd0,
+    TilePhaseTest    = 2'd1,
+    TilePhaseRestore = 2'd2
+  } tile_phase_e;
+
+  // tile timeouts in bus cycles, as the register file hands them out
+  typedef struct packed {
+    logic [TimeoutW-1:0] drain;
+    logic [TimeoutW-1:0] iso;
+    logic [TimeoutW-1:0] reset;
+    logic [TimeoutW-1:0] occ;
+  } tile_timeouts_t;
 
   // bus-domain event flags, one cycle each
   typedef struct packed {

@@ -20,12 +20,16 @@ module cpn_reg_core
     output logic error_o,
     output logic lbist_done_o,
     output logic lbist_refused_o,
+    output logic stray_ack_o,
+    output logic capture_refused_o,
 
     // stream test
     output logic      [SettleW-1:0] settle_o,
     input  logic                    fail_i,
     output logic                    fail_clear_o,
     input  core_err_t               err_i,
+    input  tile_evt_t               evt_i,
+    input  tile_phase_e             phase_i,
     input  logic                    grant_i,
 
     // lbist
@@ -72,6 +76,7 @@ module cpn_reg_core
   logic                                      lbist_refused_q;
   logic                                      lbist_done_q;
   logic                                      write_refused_q;
+  tile_evt_t                                 evt_q;
   logic                                      lbist_start_q;
   logic                                      diag_clear_q;
   logic      [   LbistCountW-1:0]            patterns_q;
@@ -109,11 +114,15 @@ module cpn_reg_core
       lbist_refused_q <= 1'b0;
       lbist_done_q <= 1'b0;
       write_refused_q <= 1'b0;
+      evt_q <= '0;
     end else begin
       err_q <= (err_q & ~clear_bits[StatusErrLsb+:CoreErrW]) | err_i;
       lbist_refused_q <= (lbist_refused_q & ~clear_bits[StatusLbistRefusedBit]) | lbist_refused_i;
       lbist_done_q <= (lbist_done_q & ~clear_bits[StatusLbistDoneBit]) | lbist_done_i;
       write_refused_q <= (write_refused_q & ~clear_bits[StatusWriteRefusedBit]) | refused_i;
+      evt_q.stray_ack <= (evt_q.stray_ack & ~clear_bits[StatusStrayAckBit]) | evt_i.stray_ack;
+      evt_q.capture_refused <= (evt_q.capture_refused & ~clear_bits[StatusCaptureRefusedBit]) |
+          evt_i.capture_refused;
     end
   end
 
@@ -153,6 +162,9 @@ module cpn_reg_core
         rdata_o[StatusGrantBit] = grant_i;
         rdata_o[StatusOwnerLsb+:$bits(owner_e)] = owner_i;
         rdata_o[StatusWriteRefusedBit] = write_refused_q;
+        rdata_o[StatusStrayAckBit] = evt_q.stray_ack;
+        rdata_o[StatusCaptureRefusedBit] = evt_q.capture_refused;
+        rdata_o[StatusPhaseLsb+:$bits(tile_phase_e)] = phase_i;
       end
       SelCoreSettle:       rdata_o[SettleW-1:0] = settle_q;
       SelLbistPatterns:    rdata_o[LbistCountW-1:0] = patterns_q;
@@ -182,6 +194,8 @@ module cpn_reg_core
   assign error_o = (|err_q) || lbist_refused_q;
   assign lbist_done_o = lbist_done_q;
   assign lbist_refused_o = lbist_refused_q;
+  assign stray_ack_o = evt_q.stray_ack;
+  assign capture_refused_o = evt_q.capture_refused;
 
   assign settle_o = settle_q;
   assign fail_clear_o = fail_clear_q;

@@ -16,6 +16,11 @@ package cpn_reg_pkg;
   localparam logic [RegAddrW-1:0] OffsetStaleCnt = 13'h014;
   localparam logic [RegAddrW-1:0] OffsetCrcCnt = 13'h018;
   localparam logic [RegAddrW-1:0] OffsetEpoch = 13'h01C;
+  localparam logic [RegAddrW-1:0] OffsetTimeoutScale = 13'h020;
+  localparam logic [RegAddrW-1:0] OffsetDrainTimeout = 13'h024;
+  localparam logic [RegAddrW-1:0] OffsetIsoTimeout = 13'h028;
+  localparam logic [RegAddrW-1:0] OffsetResetTimeout = 13'h02C;
+  localparam logic [RegAddrW-1:0] OffsetOccTimeout = 13'h030;
 
   // staging group
   localparam logic [RegAddrW-1:0] StagingBase = 13'h100;
@@ -60,7 +65,17 @@ package cpn_reg_pkg;
   localparam int unsigned ErrLbistRefusedBit = 9;
   localparam int unsigned ErrLaunchRefusedBit = 10;
   localparam int unsigned ErrLayoutLostBit = 11;
-  localparam int unsigned ErrW = 12;
+  localparam int unsigned ErrStrayAckBit = 12;
+  localparam int unsigned ErrCaptureRefusedBit = 13;
+  localparam int unsigned ErrW = 14;
+
+  // timeout registers, decoded as one select with an index
+  localparam int unsigned TimeoutSlotScale = 0;
+  localparam int unsigned TimeoutSlotDrain = 1;
+  localparam int unsigned TimeoutSlotIso = 2;
+  localparam int unsigned TimeoutSlotReset = 3;
+  localparam int unsigned TimeoutSlotOcc = 4;
+  localparam int unsigned TimeoutCounts = 4;
 
   // STALE_CNT and CRC_CNT
   localparam int unsigned CounterW = 16;
@@ -91,6 +106,9 @@ package cpn_reg_pkg;
   localparam int unsigned StatusGrantBit = 8;
   localparam int unsigned StatusOwnerLsb = 9;
   localparam int unsigned StatusWriteRefusedBit = 11;
+  localparam int unsigned StatusStrayAckBit = 12;
+  localparam int unsigned StatusCaptureRefusedBit = 13;
+  localparam int unsigned StatusPhaseLsb = 14;
   localparam int unsigned CoreErrW = $bits(core_err_t);
 
   // LBIST_CTRL, DIAG_CTRL and the diagnosis words
@@ -130,7 +148,8 @@ package cpn_reg_pkg;
     SelStageFrame       = 5'd25,
     SelLaunch           = 5'd26,
     SelLaunchStatus     = 5'd27,
-    SelStageRecord      = 5'd28
+    SelStageRecord      = 5'd28,
+    SelTimeout          = 5'd29
   } reg_sel_e;
 
   // registers frozen while a launch is outstanding

@@ -4,7 +4,12 @@ module cpn_regs
   import cpn_pkg::*;
   import cpn_reg_pkg::*;
 #(
-    parameter int unsigned NumCores = 16
+    parameter int unsigned NumCores = 16,
+    parameter int unsigned TimeoutScale = DefaultTimeoutScale,
+    parameter int unsigned DrainTimeout = DefaultDrainTimeout,
+    parameter int unsigned IsoTimeout = DefaultIsoTimeout,
+    parameter int unsigned ResetTimeout = DefaultResetTimeout,
+    parameter int unsigned OccTimeout = DefaultOccTimeout
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,8 +41,11 @@ module cpn_regs
     output logic      [NumCores-1:0][SettleW-1:0] settle_o,
     input  logic      [NumCores-1:0]              core_fail_i,
     output logic      [NumCores-1:0]              fail_clear_o,
-    input  core_err_t [NumCores-1:0]              core_err_i,
-    input  logic      [NumCores-1:0]              grant_i,
+    input  core_err_t   [NumCores-1:0]              core_err_i,
+    input  tile_evt_t   [NumCores-1:0]              core_evt_i,
+    input  tile_phase_e [NumCores-1:0]              tile_phase_i,
+    input  logic        [NumCores-1:0]              grant_i,
+    output tile_timeouts_t                          timeouts_o,
 
     // lbist and diagnosis
     output logic        [NumCores-1:0]                   lbist_start_o,
@@ -78,6 +86,13 @@ module cpn_regs
                                                          LbistMaskWords * LbistMaskStride);
   localparam logic [RegAddrW-1:0] StageRecordEnd = RegAddrW'(OffsetStageRecord +
                                                              NumCores * StageRecordStride);
+  localparam logic [TimeoutScaleW-1:0] ScaleReset = TimeoutScaleW'(TimeoutScale);
+  localparam logic [TimeoutCounts-1:0][TimeoutCountW-1:0] CountReset = {
+    TimeoutCountW'(OccTimeout),
+    TimeoutCountW'(ResetTimeout),
+    TimeoutCountW'(IsoTimeout),
+    TimeoutCountW'(DrainTimeout)
+  };
 
   typedef struct packed {
     logic                  valid;
@@ -149,6 +164,26 @@ module cpn_regs
         OffsetStaleCnt:     dec_d.sel = SelStaleCnt;
         OffsetCrcCnt:       dec_d.sel = SelCrcCnt;
         OffsetEpoch:        dec_d.sel = SelEpoch;
+        OffsetTimeoutScale: begin
+          dec_d.sel   = SelTimeout;
+          dec_d.index = NodeIdW'(TimeoutSlotScale);
+        end
+        OffsetDrainTimeout: begin
+          dec_d.sel   = SelTimeout;
+          dec_d.index = NodeIdW'(TimeoutSlotDrain);
+        end
+        OffsetIsoTimeout: begin
+          dec_d.sel   = SelTimeout;
+          dec_d.index = NodeIdW'(TimeoutSlotIso);
+        end
+        OffsetResetTimeout: begin
+          dec_d.sel   = SelTimeout;
+          dec_d.index = NodeIdW'(TimeoutSlotReset);
+        end
+        OffsetOccTimeout: begin
+          dec_d.sel   = SelTimeout;
+          dec_d.index = NodeIdW'(TimeoutSlotOcc);
+        end
         OffsetStageEpoch:   dec_d.sel = SelStageEpoch;
         OffsetStageFrame:   dec_d.sel = SelStageFrame;
         OffsetLaunch:       dec_d.sel = SelLaunch;
@@ -203,13 +238,24 @@ module cpn_regs
   logic                              lbist_refused_summary_q;
   logic                              launch_refused_q;
   logic                              layout_lost_q;
+  logic                              stray_summary_q;
+  logic                              capture_refused_summary_q;
   logic   [     ErrW-1:0]            irq_en_q;
   logic   [ CounterW-1:0]            stale_count_q;
   logic   [ CounterW-1:0]            crc_count_q;
   logic                              irq_q;
 
+  // tile timeouts
+  logic [ TimeoutScaleW-1:0]                    scale_q;
+  logic [ TimeoutCounts-1:0][TimeoutCountW-1:0] count_q;
+  logic [         WordW-1:0]                    timeout_rdata;
+  logic [TimeoutCounts-1:0]                     count_hit;
+  tile_timeouts_t                               timeouts_q;
+
   // read, check and write
   logic                              width_refused;
+  logic                              timeout_refused;
+  logic                              timeout_count_write;
   logic                              core_locked;
   logic                              core_refused;
   logic                              stage_refused;
@@ -229,6 +275,8 @@ module cpn_regs
   logic   [ NumCores-1:0]            core_error;
   logic   [ NumCores-1:0]            core_lbist_done;
   logic   [ NumCores-1:0]            core_lbist_refused;
+  logic   [ NumCores-1:0]            core_stray_ack;
+  logic   [ NumCores-1:0]            core_capture_refused;
   logic   [ NumCores-1:0][WordW-1:0] core_rdata;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_hit
@@ -238,16 +286,22 @@ module cpn_regs
   assign width_refused = dec_q.write && (dec_q.sel == SelWidth) && (dec_q.wdata[$bits(
       width_e
   )-1:0] == WidthRsvd);
+  assign timeout_count_write = dec_q.write && (dec_q.sel == SelTimeout) &&
+                               (dec_q.index != NodeIdW'(TimeoutSlotScale));
+  assign timeout_refused = timeout_count_write &&
+                           (dec_q.wdata[TimeoutCountW-1:0] < TimeoutCountW'(MinTimeout));
   assign core_locked = |(core_hit & core_locked_each);
   assign core_refused = dec_q.write && core_guarded(dec_q.sel) && core_locked;
   assign stage_refused = dec_q.write && staging_group(dec_q.sel) && launch_outstanding;
   assign launch_collision = dec_q.valid && stage_refused && (dec_q.sel == SelLaunch) &&
                             dec_q.wdata[LaunchBit];
-  assign refused = width_refused | core_refused | stage_refused;
+  assign refused = width_refused | timeout_refused | core_refused | stage_refused;
   assign access_err = (dec_q.sel == SelNone) | refused;
   assign perform = dec_q.valid & dec_q.write & ~access_err;
   assign evt_bits = evt_i[ErrEventW-1:0];
   assign err_word = {
+    capture_refused_summary_q,
+    stray_summary_q,
     layout_lost_q,
     launch_refused_q,
     lbist_refused_summary_q,
@@ -273,6 +327,7 @@ module cpn_regs
       SelIrqEn:    rdata[ErrW-1:0] = irq_en_q;
       SelStaleCnt: rdata[CounterW-1:0] = stale_count_q;
       SelCrcCnt:   rdata[CounterW-1:0] = crc_count_q;
+      SelTimeout:  rdata = timeout_rdata;
       SelEpoch: begin
         rdata[EpochActiveLsb+:EpochW] = active_i.epoch;
         rdata[EpochActiveValidBit] = active_i.valid;
@@ -283,6 +338,55 @@ module cpn_regs
       default:     rdata = staging_group(dec_q.sel) ? stage_rdata : core_word;
     endcase
   end
+
+  // timeout registers
+  for (genvar k = 0; k < TimeoutCounts; k++) begin : g_count_hit
+    assign count_hit[k] = (dec_q.index == NodeIdW'(TimeoutSlotDrain + k));
+  end
+
+  always_comb begin
+    timeout_rdata = '0;
+    if (dec_q.index == NodeIdW'(TimeoutSlotScale)) begin
+      timeout_rdata[TimeoutScaleW-1:0] = scale_q;
+    end
+    for (int unsigned k = 0; k < TimeoutCounts; k++) begin
+      timeout_rdata[TimeoutCountW-1:0] |= count_hit[k] ? count_q[k] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_q <= ScaleReset;
+      count_q <= CountReset;
+    end else if (perform && (dec_q.sel == SelTimeout)) begin
+      if (dec_q.index == NodeIdW'(TimeoutSlotScale)) begin
+        scale_q <= dec_q.wdata[TimeoutScaleW-1:0];
+      end
+      for (int unsigned k = 0; k < TimeoutCounts; k++) begin
+        if (count_hit[k]) begin
+          count_q[k] <= dec_q.wdata[TimeoutCountW-1:0];
+        end
+      end
+    end
+  end
+
+  // The shift to cycles is a register stage of its own, so the controllers'
+  // waits and request limit start from flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeouts_q.drain <= TimeoutW'(CountReset[0]) << ScaleReset;
+      timeouts_q.iso   <= TimeoutW'(CountReset[1]) << ScaleReset;
+      timeouts_q.reset <= TimeoutW'(CountReset[2]) << ScaleReset;
+      timeouts_q.occ   <= TimeoutW'(CountReset[3]) << ScaleReset;
+    end else begin
+      timeouts_q.drain <= TimeoutW'(count_q[0]) << scale_q;
+      timeouts_q.iso   <= TimeoutW'(count_q[1]) << scale_q;
+      timeouts_q.reset <= TimeoutW'(count_q[2]) << scale_q;
+      timeouts_q.occ   <= TimeoutW'(count_q[3]) << scale_q;
+    end
+  end
+
+  assign timeouts_o = timeouts_q;
 
   // answer
   reg_rsp_t rsp_q;
@@ -420,10 +524,14 @@ module cpn_regs
         .error_o          (core_error[c]),
         .lbist_done_o     (core_lbist_done[c]),
         .lbist_refused_o  (core_lbist_refused[c]),
+        .stray_ack_o      (core_stray_ack[c]),
+        .capture_refused_o(core_capture_refused[c]),
         .settle_o         (settle_o[c]),
         .fail_i           (core_fail_i[c]),
         .fail_clear_o     (fail_clear_o[c]),
         .err_i            (core_err_i[c]),
+        .evt_i            (core_evt_i[c]),
+        .phase_i          (tile_phase_i[c]),
         .grant_i          (grant_i[c]),
         .lbist_start_o    (lbist_start_o[c]),
         .lbist_seed_o     (lbist_seed_o[c]),
@@ -449,11 +557,15 @@ module cpn_regs
       summary_q <= 1'b0;
       lbist_done_summary_q <= 1'b0;
       lbist_refused_summary_q <= 1'b0;
+      stray_summary_q <= 1'b0;
+      capture_refused_summary_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       summary_q <= |core_error;
       lbist_done_summary_q <= |core_lbist_done;
       lbist_refused_summary_q <= |core_lbist_refused;
+      stray_summary_q <= |core_stray_ack;
+      capture_refused_summary_q <= |core_capture_refused;
       irq_q <= |(err_word & irq_en_q);
     end
   end
@@ -471,6 +583,14 @@ module cpn_regs
                                  ) && core_locked |-> access_err, clk_i, rst_ni)
   `CPN_ASSERT(RegsStageRefused, dec_q.valid && stage_refused |-> access_err && !perform, clk_i,
               rst_ni)
+  `CPN_ASSERT(RegsTimeoutRefused, dec_q.valid && timeout_refused |-> access_err && !perform, clk_i,
+              rst_ni)
+  `CPN_ASSERT(RegsTimeoutCountLegal, count_q[0] >= TimeoutCountW'(MinTimeout) &&
+              count_q[1] >= TimeoutCountW'(MinTimeout) &&
+              count_q[2] >= TimeoutCountW'(MinTimeout) &&
+              count_q[3] >= TimeoutCountW'(MinTimeout), clk_i, rst_ni)
+  `CPN_ASSERT(RegsTimeoutStage, $past(rst_ni) |-> timeouts_o.drain ==
+              TimeoutW'($past(count_q[0])) << $past(scale_q), clk_i, rst_ni)
   `CPN_ASSERT_KNOWN(RegsIrqKnown, irq_o, clk_i, rst_ni)
 
 endmodule

@@ -127,6 +127,8 @@ module cpn_handshake
   `CPN_ASSERT(HsNoFallBeforeAck, $fell(port_req_q) && $past(rst_ni) |-> $past(ack_sync), clk_i,
               rst_ni && port_rst_ni)
   `CPN_ASSERT(HsTimerBound, waiting && !expired_q |-> wait_count_q <= timeout_i, clk_i, rst_ni)
+  `CPN_ASSERT(HsTimeoutHeld, filled && waiting && $past(filled && waiting) |-> $stable(timeout_i),
+              clk_i, rst_ni)
   `CPN_ASSERT(HsTimeoutOnce, timeout_o |=> !timeout_o, clk_i, rst_ni)
   `CPN_ASSERT(HsOverdueAfterTimeout, $rose(overdue_o) |-> $past(timeout_o), clk_i, rst_ni)
 

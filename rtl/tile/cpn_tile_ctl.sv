@@ -34,12 +34,13 @@ module cpn_tile_ctl
     output logic occ_req_o,
     input  logic occ_ack_i,
 
-    output core_err_t err_o
+    output core_err_t   err_o,
+    output tile_evt_t   evt_o,
+    output tile_phase_e phase_o
 );
 
-  localparam int unsigned SyncStages = 2;
+  localparam int unsigned SyncStages = TileSyncStages;
   localparam int unsigned StartW = $clog2(SyncStages + 1);
-  localparam int unsigned MinTimeout = SyncStages;
   localparam int unsigned RestoreSteps = 5;
   localparam int unsigned ResetTimedSteps = 3;
   localparam int unsigned StepSlack = SyncStages + 2;
@@ -69,6 +70,8 @@ module cpn_tile_ctl
   logic      [  StartW-1:0] start_count_q;
   logic                     start_done;
 
+  logic                     limit_ready;
+
   logic                     drain_want;
   logic                     drain_req;
   logic                     drain_ack;
@@ -76,6 +79,8 @@ module cpn_tile_ctl
   logic                     drain_down;
   logic                     drain_timeout;
   logic                     drain_overdue;
+  logic                     drain_waiting;
+  logic      [TimeoutW-1:0] drain_limit_q;
 
   logic                     iso_want;
   logic                     iso_req;
@@ -84,6 +89,8 @@ module cpn_tile_ctl
   logic                     iso_down;
   logic                     iso_timeout;
   logic                     iso_overdue;
+  logic                     iso_waiting;
+  logic      [TimeoutW-1:0] iso_limit_q;
 
   logic                     reset_want;
   logic                     reset_req;
@@ -92,6 +99,8 @@ module cpn_tile_ctl
   logic                     reset_down;
   logic                     reset_timeout;
   logic                     reset_overdue;
+  logic                     reset_waiting;
+  logic      [TimeoutW-1:0] reset_limit_q;
 
   logic                     occ_want;
   logic                     occ_req;
@@ -100,6 +109,8 @@ module cpn_tile_ctl
   logic                     occ_down;
   logic                     occ_timeout;
   logic                     occ_overdue;
+  logic                     occ_waiting;
+  logic      [TimeoutW-1:0] occ_limit_q;
 
   logic                     permit;
   logic                     restoring;
@@ -110,18 +121,22 @@ module cpn_tile_ctl
   logic                     restore_failed_q;
   logic                     all_down;
   logic                     any_overdue;
+  logic                     step_wait_timeout;
   logic                     step_timeout;
-  logic                     fault_event;
+  logic                     released_timeout;
+  logic                     stray_event;
+  logic                     capture_refused;
 
   logic                     request_waiting;
   logic      [RequestW-1:0] reset_steps_wait;
-  logic      [RequestW-1:0] request_limit;
+  logic      [RequestW-1:0] request_sum;
+  logic      [RequestW-1:0] request_limit_q;
   logic      [RequestW-1:0] request_wait_q;
   logic                     request_expired;
 
   logic      [ SettleW-1:0] settle_count_q;
   logic                     settled;
-  logic      [TimeoutW-1:0] quiesce_count_q;
+  logic      [TimeoutW-1:0] quiesce_left_q;
   logic                     quiesce_expired_q;
   logic                     quiesce_timeout;
 
@@ -138,6 +153,9 @@ module cpn_tile_ctl
   logic                     capture_done_q;
   logic                     capture_err_q;
   core_err_t                err_q;
+  tile_evt_t                evt_q;
+  tile_phase_e              phase;
+  tile_phase_e              phase_q;
 
   // handshakes
   cpn_handshake #(
@@ -148,7 +166,7 @@ module cpn_tile_ctl
       .port_rst_ni(rst_ni),
       .want_i     (drain_want),
       .allow_i    (1'b1),
-      .timeout_i  (drain_timeout_i),
+      .timeout_i  (drain_limit_q),
       .req_o      (drain_req_o),
       .ack_i      (drain_ack_i),
       .req_q_o    (drain_req),
@@ -165,7 +183,7 @@ module cpn_tile_ctl
       .port_rst_ni(rst_ni),
       .want_i     (iso_want),
       .allow_i    (1'b1),
-      .timeout_i  (iso_timeout_i),
+      .timeout_i  (iso_limit_q),
       .req_o      (iso_req_o),
       .ack_i      (iso_ack_i),
       .req_q_o    (iso_req),
@@ -182,7 +200,7 @@ module cpn_tile_ctl
       .port_rst_ni(rst_ni),
       .want_i     (reset_want),
       .allow_i    (1'b1),
-      .timeout_i  (reset_timeout_i),
+      .timeout_i  (reset_limit_q),
       .req_o      (tile_rst_req_o),
       .ack_i      (tile_rst_ack_i),
       .req_q_o    (reset_req),
@@ -200,7 +218,7 @@ module cpn_tile_ctl
       .port_rst_ni(rst_ni),
       .want_i     (occ_want),
       .allow_i    (iso_ack),
-      .timeout_i  (occ_timeout_i),
+      .timeout_i  (occ_limit_q),
       .req_o      (occ_req_o),
       .ack_i      (occ_ack_i),
       .req_q_o    (occ_req),
@@ -218,6 +236,10 @@ module cpn_tile_ctl
   assign occ_up = occ_req & occ_ack;
   assign occ_down = ~occ_req & ~occ_ack;
   assign all_down = drain_down & iso_down & reset_down & occ_down;
+  assign drain_waiting = drain_req ^ drain_ack;
+  assign iso_waiting = iso_req ^ iso_ack;
+  assign reset_waiting = reset_req ^ reset_ack;
+  assign occ_waiting = occ_req ^ occ_ack;
   assign any_overdue = drain_overdue | iso_overdue | reset_overdue | occ_overdue;
 
   // start-up wait for the ack synchronizers
@@ -230,6 +252,33 @@ module cpn_tile_ctl
   end
 
   assign start_done = (start_count_q == StartW'(SyncStages));
+  assign limit_ready = (start_count_q != '0);
+
+  // A wait keeps the timeout of the cycle before it began, so a register
+  // write changes only later waits. The acks read high until the start-up
+  // check ends, so the waits open then take their timeouts at its end. The
+  // reset value only has to exceed the wait count of the first cycle.
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      drain_limit_q <= TimeoutW'(MinTimeout);
+      iso_limit_q   <= TimeoutW'(MinTimeout);
+      reset_limit_q <= TimeoutW'(MinTimeout);
+      occ_limit_q   <= TimeoutW'(MinTimeout);
+    end else begin
+      if (!drain_waiting || !start_done) begin
+        drain_limit_q <= drain_timeout_i;
+      end
+      if (!iso_waiting || !start_done) begin
+        iso_limit_q <= iso_timeout_i;
+      end
+      if (!reset_waiting || !start_done) begin
+        reset_limit_q <= reset_timeout_i;
+      end
+      if (!occ_waiting || !start_done) begin
+        occ_limit_q <= occ_timeout_i;
+      end
+    end
+  end
 
   // Restore states only hold or drop a request. After a reset with the
   // isolation ack still high the requests are already low, and raising
@@ -276,37 +325,49 @@ module cpn_tile_ctl
 
   assign settled = (settle_count_q >= settle_i);
 
+  // the quiesce wait counts down from the reset timeout it began with
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
-      quiesce_count_q   <= '0;
+      quiesce_left_q    <= '0;
       quiesce_expired_q <= 1'b0;
     end else if (state_q != StQuiesce) begin
-      quiesce_count_q   <= '0;
+      quiesce_left_q    <= reset_timeout_i;
       quiesce_expired_q <= 1'b0;
     end else if (!quiesce_expired_q) begin
-      if (quiesce_count_q >= reset_timeout_i) begin
+      if (quiesce_left_q == '0) begin
         quiesce_expired_q <= 1'b1;
       end else begin
-        quiesce_count_q <= quiesce_count_q + 1'b1;
+        quiesce_left_q <= quiesce_left_q - 1'b1;
       end
     end
   end
 
-  assign quiesce_timeout = (state_q == StQuiesce) & ~quiesce_expired_q &
-                           (quiesce_count_q >= reset_timeout_i);
+  assign quiesce_timeout = (state_q == StQuiesce) & ~quiesce_expired_q & (quiesce_left_q == '0);
 
   // test request wait before Drain
   // An acknowledge that toggles on its own restarts its handshake's wait, so
   // no handshake times out. The request gets a wait of its own, long enough
   // for a full restore that meets every step's timeout. Quiesce and both
-  // edges of the tile reset each wait up to the reset timeout.
-  assign request_waiting = test_req_i & ~refused_q & (restoring | (state_q == StIdle));
+  // edges of the tile reset each wait up to the reset timeout. The limit is
+  // summed into a register that holds while the request waits, and the wait
+  // is held off in the first cycle after reset, before that register is
+  // loaded.
+  assign request_waiting = limit_ready & test_req_i & ~refused_q &
+                           (restoring | (state_q == StIdle));
   assign reset_steps_wait = RequestW'(ResetTimedSteps) * RequestW'(reset_timeout_i);
-  assign request_limit = RequestW'(settle_i)
+  assign request_sum = RequestW'(settle_i)
       + reset_steps_wait
       + RequestW'(iso_timeout_i)
       + RequestW'(drain_timeout_i)
       + RequestW'(RestoreSteps * StepSlack);
+
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      request_limit_q <= '0;
+    end else if (!request_waiting) begin
+      request_limit_q <= request_sum;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
@@ -318,7 +379,7 @@ module cpn_tile_ctl
     end
   end
 
-  assign request_expired = request_waiting & (request_wait_q >= request_limit);
+  assign request_expired = request_waiting & (request_wait_q >= request_limit_q);
 
   // sequence
   always_comb begin
@@ -426,15 +487,19 @@ module cpn_tile_ctl
     end
   end
 
-  assign restore_event = restoring & (drain_timeout | iso_timeout | reset_timeout | occ_timeout |
-                                      quiesce_timeout);
-
-  // A drain or isolation timeout of the step that waits on it is a refusal.
-  // Every other drain, isolation or tile reset timeout is reported with the
-  // restore events, such as an ack lost under the permit or a stray ack.
-  assign step_timeout = test_req_i & (((state_q == StDrain) & drain_timeout) |
-                                      ((state_q == StIsolate) & iso_timeout));
-  assign fault_event = ~restoring & ~step_timeout & (drain_timeout | iso_timeout | reset_timeout);
+  // A drain or isolation timeout of the step that waits on it is a refusal,
+  // or part of the release once the request has fallen. Every other drain,
+  // isolation or tile reset timeout outside the restore is a lost or stray
+  // ack, such as an ack lost under the permit.
+  assign step_wait_timeout = ((state_q == StDrain) & drain_timeout) |
+                             ((state_q == StIsolate) & iso_timeout);
+  assign step_timeout = test_req_i & step_wait_timeout;
+  assign released_timeout = ~test_req_i & step_wait_timeout;
+  assign restore_event = released_timeout |
+                         (restoring & (drain_timeout | iso_timeout | reset_timeout | occ_timeout |
+                                       quiesce_timeout));
+  assign stray_event = ~restoring & ((drain_timeout & (state_q != StDrain)) |
+                                     (iso_timeout & (state_q != StIsolate)) | reset_timeout);
 
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
@@ -469,6 +534,7 @@ module cpn_tile_ctl
   assign capture_err = (occ_timeout | (~capture_taken_q & (~(permit & iso_ack) |
                                                            (occ_stuck_q & ~occ_down)))) &
                        ~capture_answered_q & capture_req_i;
+  assign capture_refused = capture_err & ~capture_taken_q & permit & ~iso_ack;
 
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
@@ -497,6 +563,15 @@ module cpn_tile_ctl
     end
   end
 
+  // phase for the status register
+  always_comb begin
+    unique case (state_q)
+      StIdle:                       phase = TilePhaseIdle;
+      StDrain, StIsolate, StGranted: phase = TilePhaseTest;
+      default:                      phase = TilePhaseRestore;
+    endcase
+  end
+
   // outputs to the slice and the registers
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
@@ -506,6 +581,8 @@ module cpn_tile_ctl
       capture_done_q <= 1'b0;
       capture_err_q <= 1'b0;
       err_q <= '0;
+      evt_q <= '0;
+      phase_q <= TilePhaseRestore;
     end else begin
       grant_q <= permit;
       refuse_q <= refused_q;
@@ -514,7 +591,10 @@ module cpn_tile_ctl
       capture_err_q <= capture_err;
       err_q.refused <= refuse_event;
       err_q.occ_timeout <= occ_timeout;
-      err_q.restore_timeout <= restore_event | fault_event;
+      err_q.restore_timeout <= restore_event;
+      evt_q.stray_ack <= stray_event;
+      evt_q.capture_refused <= capture_refused;
+      phase_q <= phase;
     end
   end
 
@@ -524,6 +604,8 @@ module cpn_tile_ctl
   assign capture_done_o = capture_done_q;
   assign capture_err_o = capture_err_q;
   assign err_o = err_q;
+  assign evt_o = evt_q;
+  assign phase_o = phase_q;
 
   // checks
   `CPN_ASSERT(TcPermitIsolated, $rose(permit) |-> $past(iso_up && drain_req), clk_i, rst_sync_ni)
@@ -545,23 +627,35 @@ module cpn_tile_ctl
               clk_i, rst_sync_ni)
   `CPN_ASSERT(TcIdleAnswered, state_q == StIdle && test_req_i && !refused_q && !all_down &&
               any_overdue |=> refused_q, clk_i, rst_sync_ni)
-  `CPN_ASSERT(TcRequestBounded, request_waiting && request_wait_q >= request_limit |=>
+  `CPN_ASSERT(TcRequestBounded, request_waiting && request_wait_q >= request_limit_q |=>
               refused_q || state_q == StDrain, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcRequestLimitHeld, request_waiting && $past(request_waiting) |->
+              $stable(request_limit_q), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcRequestLimitStage, limit_ready && !request_waiting |=>
+              request_limit_q == $past(request_sum), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcTimeoutReported, drain_timeout || iso_timeout || reset_timeout |=>
-              err_o.refused || err_o.restore_timeout, clk_i, rst_sync_ni)
-  `CPN_ASSERT(TcQuiesceTimerBound, quiesce_count_q <= reset_timeout_i, clk_i, rst_sync_ni)
+              err_o.refused || err_o.restore_timeout || evt_o.stray_ack, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcStepTimeoutRefused, step_timeout |=> err_o.refused, clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcStrayOutsideRestore, evt_o.stray_ack |-> !$past(restoring), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcCaptureRefusedIsError, evt_o.capture_refused |-> capture_err_o, clk_i,
+              rst_sync_ni)
+  `CPN_ASSERT(TcWaitKeepsTimeout, start_done && $past(start_done) |->
+              (!(drain_waiting && $past(drain_waiting)) || $stable(drain_limit_q)) &&
+              (!(iso_waiting && $past(iso_waiting)) || $stable(iso_limit_q)) &&
+              (!(reset_waiting && $past(reset_waiting)) || $stable(reset_limit_q)) &&
+              (!(occ_waiting && $past(occ_waiting)) || $stable(occ_limit_q)), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcQuiesceTakesTimeout, state_q == StQuiesce && $past(state_q) != StQuiesce |->
+              quiesce_left_q == $past(reset_timeout_i), clk_i, rst_sync_ni)
+  `CPN_ASSERT(TcPhaseAfterRestoreEvent, restore_event |=> phase_o != TilePhaseIdle, clk_i,
+              rst_sync_ni)
+  `CPN_ASSERT(TcPhaseLegal, phase_o != tile_phase_e'(2'd3), clk_i, rst_sync_ni)
   `CPN_ASSERT(TcTimeoutLegal, drain_timeout_i >= TimeoutW'(MinTimeout) &&
               iso_timeout_i >= TimeoutW'(MinTimeout) && reset_timeout_i >= TimeoutW'(MinTimeout) &&
               occ_timeout_i >= TimeoutW'(MinTimeout), clk_i, rst_sync_ni)
   `CPN_ASSERT_KNOWN(TcStateKnown, state_q, clk_i, rst_sync_ni)
   `CPN_COVER(TcCoverRefuse, refuse_event, clk_i, rst_sync_ni)
   `CPN_COVER(TcCoverLateOcc, occ_timeout ##[1:$] occ_up, clk_i, rst_sync_ni)
-
-  // The top ties the timeouts to the package defaults, so they are checked at
-  // elaboration. A timeout below the ack synchronizer depth can never be met.
-  if (DefaultDrainTimeout < MinTimeout || DefaultIsoTimeout < MinTimeout ||
-      DefaultResetTimeout < MinTimeout || DefaultOccTimeout < MinTimeout) begin : g_short_timeout
-    $error("tile timeouts must be at least %0d cycles", MinTimeout);
-  end
+  `CPN_COVER(TcCoverStray, stray_event, clk_i, rst_sync_ni)
+  `CPN_COVER(TcCoverCaptureRefused, capture_refused, clk_i, rst_sync_ni)
 
 endmodule

@@ -3,7 +3,12 @@
 module cpn_top
   import cpn_pkg::*;
 #(
-  parameter int unsigned NumCores = 16
+  parameter int unsigned NumCores     = 16,
+  parameter int unsigned TimeoutScale = DefaultTimeoutScale,
+  parameter int unsigned DrainTimeout = DefaultDrainTimeout,
+  parameter int unsigned IsoTimeout   = DefaultIsoTimeout,
+  parameter int unsigned ResetTimeout = DefaultResetTimeout,
+  parameter int unsigned OccTimeout   = DefaultOccTimeout
 ) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
@@ -113,6 +118,9 @@ module cpn_top
   logic [NumCores-1:0]              core_fail;
   logic [NumCores-1:0]              fail_clear;
   core_err_t [NumCores-1:0]         core_err;
+  tile_evt_t [NumCores-1:0]         core_evt;
+  tile_phase_e [NumCores-1:0]       tile_phase;
+  tile_timeouts_t                   timeouts;
   logic [NumCores-1:0]              grant;
 
   logic        [NumCores-1:0]                              lbist_start;
@@ -169,7 +177,12 @@ module cpn_top
   );
 
   cpn_regs #(
-    .NumCores(NumCores)
+    .NumCores    (NumCores),
+    .TimeoutScale(TimeoutScale),
+    .DrainTimeout(DrainTimeout),
+    .IsoTimeout  (IsoTimeout),
+    .ResetTimeout(ResetTimeout),
+    .OccTimeout  (OccTimeout)
   ) u_regs (
     .clk_i            (clk_i),
     .rst_ni           (rst_bus_n),
@@ -191,7 +204,10 @@ module cpn_top
     .core_fail_i      (core_fail),
     .fail_clear_o     (fail_clear),
     .core_err_i       (core_err),
+    .core_evt_i       (core_evt),
+    .tile_phase_i     (tile_phase),
     .grant_i          (grant),
+    .timeouts_o       (timeouts),
     .lbist_start_o    (lbist_start),
     .lbist_seed_o     (lbist_seed),
     .lbist_patterns_o (lbist_patterns),
@@ -373,10 +389,10 @@ module cpn_top
       .capture_done_o   (capture_done),
       .capture_err_o    (capture_err),
       .settle_i         (settle[c]),
-      .drain_timeout_i  (TimeoutW'(DefaultDrainTimeout)),
-      .iso_timeout_i    (TimeoutW'(DefaultIsoTimeout)),
-      .reset_timeout_i  (TimeoutW'(DefaultResetTimeout)),
-      .occ_timeout_i    (TimeoutW'(DefaultOccTimeout)),
+      .drain_timeout_i  (timeouts.drain),
+      .iso_timeout_i    (timeouts.iso),
+      .reset_timeout_i  (timeouts.reset),
+      .occ_timeout_i    (timeouts.occ),
       .drain_req_o      (drain_req_o[c]),
       .drain_ack_i      (drain_ack_i[c]),
       .iso_req_o        (iso_req_o[c]),
@@ -385,7 +401,9 @@ module cpn_top
       .tile_rst_ack_i   (tile_rst_ack_i[c]),
       .occ_req_o        (occ_req_o[c]),
       .occ_ack_i        (occ_ack_i[c]),
-      .err_o            (core_err[c])
+      .err_o            (core_err[c]),
+      .evt_o            (core_evt[c]),
+      .phase_o          (tile_phase[c])
     );
 
     if (c == 0) begin : g_layout
@@ -411,6 +429,21 @@ module cpn_top
   initial begin
     assert (NumCores >= 1 && NumCores <= MaxCores)
     else $fatal(1, "NumCores must be 1 to %0d", MaxCores);
+  end
+
+  // A timeout below the ack synchronizer depth could never be met, and the
+  // register file refuses such a count, so its reset value must obey too.
+  localparam int unsigned MaxTimeoutCount = (1 << TimeoutCountW) - 1;
+
+  if (DrainTimeout < MinTimeout || DrainTimeout > MaxTimeoutCount ||
+      IsoTimeout < MinTimeout || IsoTimeout > MaxTimeoutCount ||
+      ResetTimeout < MinTimeout || ResetTimeout > MaxTimeoutCount ||
+      OccTimeout < MinTimeout || OccTimeout > MaxTimeoutCount) begin : g_bad_timeout
+    $error("tile timeout counts must be %0d to %0d", MinTimeout, MaxTimeoutCount);
+  end
+
+  if (TimeoutScale > MaxTimeoutScale) begin : g_bad_timeout_scale
+    $error("TimeoutScale must be at most %0d", MaxTimeoutScale);
   end
 
 endmodule
