@@ -45,14 +45,6 @@ These rows are open:
 Other weaknesses
 ----------------
 
-* An LBIST run whose final word meets a scan held off by the tile's
-  isolation acknowledge goes back from its drain step to send the end marker
-  that the sequencer needs to leave its error state (Core slice, Scan held
-  off). That path has no directed test, because no testbench can place the
-  drop on the final word of a run.
-* In a stream test the fail flag is set from the sequencer's error state, so
-  a fail clear written while the sequencer still waits in that state for the
-  end marker does not stick.
 * The sequencer testbench connects ``cpn_seq``, ``cpn_decomp`` and
   ``cpn_compactor`` as the Core slice description implies, with a queue depth
   of 8, because the specification gives no port table for them. Both modules
@@ -68,11 +60,6 @@ Other weaknesses
   layout retired by a launch that fails the content check. That case is
   checked by the top-level test ``epoch_launch_loss`` and the node test
   ``launch_loss`` only.
-* Only the epoch loss tests and ``random_layouts`` with ``+inject`` compare
-  ``ERR`` bit 11 and ``EPOCH`` bit 5 with the model. The other top-level tests
-  keep their older register masks, so a layout lost event or a retired set
-  that they provoke (a rejected CONFIG in ``crc_errors``, for example) is
-  checked only through the stale packets that follow it.
 * The layout, its timing at the slow and fast corners and its equivalence
   check cover the top at 2 cores only, the largest size under the 40,000-cell
   limit. The 16 and 24-core tops are timed by synthesis alone, before
@@ -107,12 +94,17 @@ Other weaknesses
   reset is asserted only together with the tiles' own resets. The tests
   therefore check a test served again after a tile-control reset against the
   chains the tile held before it.
-* Lost and stray acknowledges outside the restore set ``RESTORE_TIMEOUT``,
-  because the status register has no bit of its own for them, so software
-  cannot tell them from a timeout of the restore sequence.
-* A capture refused because the isolation acknowledge is low when it is
-  asked for sets the core's fail flag but no status bit of its own, so
-  software sees only that the test failed.
+* A test request's own wait keeps the limit ``L`` it took when it began
+  (Tile control, Timeouts and errors). When the timeout registers are lowered
+  after a restore wait has begun and before the request's wait begins, a
+  restore that meets its own timeouts can outlast ``L``, and the request is
+  then refused although the tile would have returned.
+* The proofs of the tile controller and the handshake hold the timeouts
+  constant, so the rule that a wait keeps the timeout it began with is
+  checked by assertions in simulation only (``TcWaitKeepsTimeout``,
+  ``HsTimeoutHeld``, ``TcRequestLimitHeld``, ``TcQuiesceTakesTimeout``). The
+  stray acknowledge and capture refused events and the phase are not
+  connected in the proof harnesses.
 * At power-up the scan port and the tile requests hold their power-up values
   until the reset has reached their domains on edges of ``clk_i`` (two edges
   for the scan port, four for the tile requests), so a tile can see scan

@@ -50,6 +50,10 @@ Structure
    * - ``dv/tb/tb_lbist_tests.svh``
      - logic BIST, ownership and first-fail log tests, included in the test
        class
+   * - ``dv/tb/tb_net_tests.svh``
+     - the LBIST run held off on its final word, the timeout registers, the
+       stray acknowledge, refused capture and tile phase status, and the fail
+       clear in the error state, included in the test class
    * - ``dv/tb/tb_checks.sv``
      - concurrent assertions on the top-level ports
    * - ``dv/checks/xdomain_edge_check.sv``
@@ -162,6 +166,19 @@ first capture request, and a core whose fabric never drains is refused at its
 join. After a bus reset the model drops its queued words and predicted egress
 words and takes the chain state that the tile holds when the reset ends.
 
+The model holds every bit of ``CORE_STATUS``. The owner and the permit follow
+from the layout sets and the LBIST runs, and the sticky bits are cleared by
+the bench's own writes of 1. A test that provokes a tile event sets the
+matching bit in the model where it provokes it: a restore timeout, a stray
+acknowledge, an OCC timeout, a refused capture (a knob that names the shift
+count after which the capture is refused) and the outcome of an LBIST run as
+the pattern tool's signature decides it. The tile phase is idle, or in a test
+while the core is granted, unless the test holds a restore waiting on an
+acknowledge. A restore or a join can still run when the traffic has ended, so
+before every comparison of ``CORE_STATUS`` the bench waits until each tile is
+where the model has it: every request low, with no acknowledge high that the
+test does not hold itself, for an idle phase, and isolated for a granted core.
+
 Checks
 ------
 
@@ -177,8 +194,9 @@ Checks
      - model (stimulus bits land in order in exactly one position each)
    * - shift count and capture count of every tile at the end of a test
      - model
-   * - ``ERR``, ``STALE_CNT``, ``CRC_CNT``, ``EPOCH``, ``CORE_STATUS`` bits 2:0
-       and 8, ``irq_o`` with all interrupts enabled
+   * - ``ERR``, ``STALE_CNT``, ``CRC_CNT``, ``EPOCH``, the five timeout
+       registers and every ``CORE_STATUS``, each with all 32 bits, and
+       ``irq_o`` with all interrupts enabled
      - model, at the end of each test and at checkpoints
    * - cared out bits of a pattern file
      - pattern tool's expected values
@@ -572,8 +590,8 @@ egress never stalled.
        fourth edge, no request rises before every acknowledge of the tile has
        been low, no tile reset is asked for, and a cut join is served again.
        Every test that runs is checked bit for bit and counted in tile resets
-       and captures. Each round reads ``CORE_STATUS`` bits 3:0 and the permit
-       and compares the registers with the model. Acknowledges held past the
+       and captures. Each round compares ``CORE_STATUS`` and the other
+       registers with the model. Acknowledges held past the
        isolation or tile reset timeout must set ``RESTORE_TIMEOUT`` and get
        the waiting test refused (a join served again after a tile-control
        reset is refused by its own isolation timeout), and a test on both
@@ -585,7 +603,7 @@ egress never stalled.
      - the last core's drain acknowledge rises in Idle and stays up. A join
        asked for before the drain timeout waits, and ``CORE_STATUS`` reads no
        refusal 200 cycles before the timeout and ``REFUSED`` with
-       ``RESTORE_TIMEOUT`` 100 cycles after it. The drain is never requested.
+       ``STRAY_ACK`` 100 cycles after it. The drain is never requested.
        After the fall a join is granted. A second stuck acknowledge falls
        before its timeout, and the join waiting on it is granted and checked
        with no status bit.
@@ -602,12 +620,14 @@ egress never stalled.
      - tile control (Test sequence, Timeouts and errors), lost acknowledge
    * - ``tile_rst_ack_stray``
      - a tile reset acknowledge with no request: in Idle past the tile reset
-       timeout (``RESTORE_TIMEOUT`` set, not before the timeout, and a join
+       timeout (``STRAY_ACK`` set, not before the timeout, and a join
        then refused with no drain, isolation or tile reset request), under
        the permit for 40 to 100 cycles (no status bit), and under the permit
        from the third pattern past the timeout into the restore (the test goes
-       on, ``RESTORE_TIMEOUT`` is set, the isolation is kept and the tile
-       reset is asked for only after the acknowledge falls, exactly once).
+       on and ends well before the timeout, which then falls in the restore
+       and sets ``RESTORE_TIMEOUT`` with ``TILE_PHASE`` at 2, the isolation is
+       kept and the tile reset is asked for only after the acknowledge falls,
+       exactly once).
      - tile control (Timeouts and errors), stray acknowledge
    * - ``occ_ack_stray``
      - an OCC acknowledge with no request: in Idle past the OCC timeout
@@ -617,6 +637,87 @@ egress never stalled.
        shift words of a pattern for 60 to 200 cycles (no OCC request while it
        is high, every capture made and checked, no status bit).
      - tile control (Captures, Timeouts and errors), stray acknowledge
+   * - ``lbist_final_drop``
+     - core 0's isolation acknowledge drops for 6 cycles, placed 0 to 9 shifts
+       before the final shift of an LBIST run of the fewest patterns in
+       ``+lbist_cases=FILE``. The tile's shift count tells which word was held
+       off. A run with no word held off passes against the pattern tool and
+       the model. A held-off run ends with done, pass low and the fail flag
+       clear, and no shift reaches the tile after the drop. The final word
+       and an earlier word must each be held off at one offset at least, and
+       every next run passes, which needs the end marker of the aborted run.
+       A clean run and a stream test follow.
+     - core slice (Scan held off), the LBIST controller leaving its drain
+       step to send the end marker
+   * - ``timeout_drain``, ``timeout_iso``
+     - core 0 joins alone with a fabric (or power controller) latency set
+       well inside or well past ``DRAIN_TIMEOUT`` (``ISO_TIMEOUT``) at counts
+       of 200, 50 with ``TIMEOUT_SCALE`` 3, 50 and the minimum of 2. A join
+       past the timeout is refused and its release times out too, which sets
+       ``RESTORE_TIMEOUT``. The default timeouts would grant every one of
+       these joins. Every register is compared with the model after each
+       round.
+     - Registers (Tile timeouts), tile control (Timeouts and errors)
+   * - ``timeout_reset``
+     - core 0 runs a test whose tile reset takes well inside or well past
+       ``RESET_TIMEOUT`` at a count of 100, and at the minimum of 2.
+       ``RESTORE_TIMEOUT`` is set exactly when the tile reset is late.
+     - Registers (Tile timeouts), restore timeout
+   * - ``timeout_occ``
+     - ``OCC_TIMEOUT`` at 40, where every capture is made and checked, and at
+       the minimum of 2, where the first capture times out, the test ends
+       with an error and ``OCC_TIMEOUT`` and the fail flag are set.
+     - Registers (Tile timeouts), OCC timeout
+   * - ``timeout_refused_write``
+     - writes of 0, 1 and ``0xFFFF0001`` to every count register end with
+       ``PSLVERR`` and change nothing, ``0x00030002`` is taken as 2 and
+       ``0xA5A5FFFF`` as 65,535, and every ``TIMEOUT_SCALE`` value is taken. A
+       refused write leaves a drain wait at its old count, and a bus reset
+       returns every reset value.
+     - Registers (Tile timeouts, refused writes)
+   * - ``timeout_write_running``
+     - ``DRAIN_TIMEOUT`` is lowered from 4,096 to 100 while core 0's join
+       waits 334 cycles for its drain acknowledge. The join is granted with
+       the count it began with, the release of that test takes the new count
+       and times out, and the next join is refused.
+     - a wait keeping the timeout it began with
+   * - ``timeout_params``
+     - run with the bench's timeout parameters passed to the top
+       (``-GTimeoutScale=1 -GDrainTimeout=300`` and the other three). The
+       registers come out of reset with the parameter values, a drain at half
+       the timeout is granted and one at one and a half times it is refused,
+       where the default timeout would grant it, and a bus reset returns the
+       parameter values. A simulator row only, because a Verilator bench is
+       built once per core count with the default parameters.
+     - Interface (Parameters), Registers (Tile timeouts)
+   * - ``stray_ack_status``
+     - the last core's drain acknowledge rises in Idle and stays up past a
+       drain timeout of 100. ``STRAY_ACK`` and ``ERR`` bit 12 are set, not
+       ``RESTORE_TIMEOUT`` or ``ERR`` bit 7, and ``irq_o`` follows
+       ``IRQ_EN`` bit 12 alone and not bit 7 alone. A write of 1 clears it.
+     - Registers (``STRAY_ACK``), tile control (stray acknowledge event)
+   * - ``capture_refused_status``
+     - core 0's isolation acknowledge drops after the last shift of its
+       second pattern, with 12 settle cycles, so the capture is asked for
+       with the acknowledge low under the permit. ``CAPTURE_REFUSED``,
+       ``FAIL`` and ``ERR`` bit 13 are set with the interrupt of bit 13
+       alone, no capture reaches the tile, and the test ends with an error.
+     - Registers (``CAPTURE_REFUSED``), tile control (capture refused event)
+   * - ``restore_phase_poll``
+     - with ``RESET_TIMEOUT`` at 100, the tile reset acknowledge of core 0 is
+       held low. ``CORE_STATUS`` is polled for 1,500 cycles after the test
+       and never reads idle (``OWNER`` and ``TILE_PHASE`` 0), while it shows
+       phase 2 and ``RESTORE_TIMEOUT``. Once the acknowledge comes, the first
+       idle read shows ``RESTORE_TIMEOUT``, and so does the first idle read
+       after a restore whose tile reset takes 172 cycles.
+     - Registers (``TILE_PHASE``), tile control (Phase)
+   * - ``fail_clear_error_wait``
+     - core 0's isolation acknowledge drops for 8 cycles in the shift words
+       of its second of six patterns, so its test ends with an error and sets
+       ``FAIL``. A ``FAIL`` clear written while the sequencer waits in its
+       error state, with the test's packets still flowing, sticks through
+       the rest of the packets and the end marker.
+     - core slice (Scan held off, the fail flag set on the error event)
 
 Throughput and reconfiguration tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,6 +9,16 @@ package reg_model_pkg;
   localparam logic [12:0] AddrStaleCnt = 13'h014;
   localparam logic [12:0] AddrCrcCnt = 13'h018;
   localparam logic [12:0] AddrEpoch = 13'h01C;
+  localparam logic [12:0] AddrTimeoutScale = 13'h020;
+  localparam logic [12:0] AddrDrainTimeout = 13'h024;
+  localparam logic [12:0] AddrIsoTimeout = 13'h028;
+  localparam logic [12:0] AddrResetTimeout = 13'h02C;
+  localparam logic [12:0] AddrOccTimeout = 13'h030;
+
+  // timeout counts of the top's default parameters, and the smallest count accepted
+  localparam int unsigned TimeoutSlots = 4;
+  localparam logic [15:0] TimeoutResetCounts[TimeoutSlots] = '{16'd4096, 16'd1024, 16'd1024, 16'd256};
+  localparam logic [15:0] TimeoutMinCount = 16'd2;
 
   // staging group
   localparam logic [12:0] StageFirst = 13'h100;
@@ -67,7 +77,9 @@ package reg_model_pkg;
     logic [1:0] lanes;
     logic [6:0] err;
     logic layout_lost;
-    logic [11:0] irq_en;
+    logic [13:0] irq_en;
+    logic [1:0] timeout_scale;
+    logic [15:0] timeout_count[TimeoutSlots];
     logic [15:0] stale_count;
     logic [15:0] crc_count;
     logic [12:0] epoch;
@@ -88,6 +100,8 @@ package reg_model_pkg;
       err = '0;
       layout_lost = 1'b0;
       irq_en = '0;
+      timeout_scale = '0;
+      foreach (timeout_count[slot]) timeout_count[slot] = TimeoutResetCounts[slot];
       stale_count = '0;
       crc_count = '0;
       epoch = '0;
@@ -114,7 +128,12 @@ package reg_model_pkg;
         return core < num_cores && (addr[7:0] < CoreHoleStart || (addr[7:0] >= CoreMaskOffset &&
                                                                    addr[7:0] < CoreMaskEnd));
       end
-      return addr <= AddrEpoch || staging(addr);
+      return addr <= AddrOccTimeout || staging(addr);
+    endfunction
+
+    function bit timeout_count_register(logic [12:0] addr, output int unsigned slot);
+      slot = (int'(addr) - int'(AddrDrainTimeout)) / 4;
+      return addr[1:0] == 2'b00 && addr >= AddrDrainTimeout && addr <= AddrOccTimeout;
     endfunction
 
     // the staging group and the LBIST, diagnosis and mask registers of a core
@@ -128,7 +147,9 @@ package reg_model_pkg;
     // bits that a write stores, zero for registers that hold nothing
     function logic [31:0] stored_bits(logic [12:0] addr);
       int unsigned core;
+      int unsigned slot;
       if (!mapped(addr) || staging(addr)) return '0;
+      if (timeout_count_register(addr, slot)) return 32'hFFFF;
       if (in_core(addr, core)) begin
         case (addr[7:0])
           CoreSettleOffset: return 32'hF;
@@ -139,7 +160,8 @@ package reg_model_pkg;
       end
       case (addr)
         AddrWidth: return 32'h3;
-        AddrIrqEn: return 32'hFFF;
+        AddrIrqEn: return 32'h3FFF;
+        AddrTimeoutScale: return 32'h3;
         default: return '0;
       endcase
     endfunction
@@ -155,7 +177,9 @@ package reg_model_pkg;
 
     function logic [31:0] read(logic [12:0] addr);
       int unsigned core;
+      int unsigned slot;
       if (!mapped(addr) || staging(addr)) return '0;
+      if (timeout_count_register(addr, slot)) return {16'h0, timeout_count[slot]};
       if (in_core(addr, core)) begin
         case (addr[7:0])
           CoreStatusOffset: return {28'h0, core_err[core], 1'b0};
@@ -167,7 +191,8 @@ package reg_model_pkg;
         AddrId: return IdCode | IdVersion | 32'(num_cores);
         AddrWidth: return {30'h0, lanes};
         AddrErr: return {20'h0, layout_lost, 3'h0, core_error(), err};
-        AddrIrqEn: return {20'h0, irq_en};
+        AddrIrqEn: return {18'h0, irq_en};
+        AddrTimeoutScale: return {30'h0, timeout_scale};
         AddrStaleCnt: return {16'h0, stale_count};
         AddrCrcCnt: return {16'h0, crc_count};
         AddrEpoch: return {19'h0, epoch};
@@ -183,13 +208,20 @@ package reg_model_pkg;
 
     // returns 1 when the access must end with an error
     function bit error(bit write, logic [12:0] addr, logic [31:0] data);
+      int unsigned slot;
       if (!mapped(addr)) return 1;
+      if (write && timeout_count_register(addr, slot) && data[15:0] < TimeoutMinCount) return 1;
       return write && addr == AddrWidth && data[1:0] == 2'd3;
     endfunction
 
     function void write(logic [12:0] addr, logic [31:0] data);
       int unsigned core;
+      int unsigned slot;
       if (error(1'b1, addr, data)) return;
+      if (timeout_count_register(addr, slot)) begin
+        timeout_count[slot] = data[15:0];
+        return;
+      end
       if (in_core(addr, core)) begin
         if (addr[7:0] == CoreStatusOffset) core_err[core] &= ~data[3:1];
         else if (addr[7:0] == CoreSettleOffset) settle[core] = data[3:0];
@@ -208,7 +240,8 @@ package reg_model_pkg;
           err &= ~data[6:0];
           if (data[11]) layout_lost = 1'b0;
         end
-        AddrIrqEn: irq_en = data[11:0];
+        AddrIrqEn: irq_en = data[13:0];
+        AddrTimeoutScale: timeout_scale = data[1:0];
         default: ;
       endcase
     endfunction
@@ -230,7 +263,8 @@ package reg_model_pkg;
     // With all_core_registers clear only CORE_STATUS and CORE_SETTLE of each
     // core are listed.
     function void mapped_addresses(ref logic [12:0] list[$], input bit all_core_registers = 1);
-      list = {AddrId, AddrCtrl, AddrWidth, AddrErr, AddrIrqEn, AddrStaleCnt, AddrCrcCnt, AddrEpoch};
+      list = {AddrId, AddrCtrl, AddrWidth, AddrErr, AddrIrqEn, AddrStaleCnt, AddrCrcCnt, AddrEpoch,
+              AddrTimeoutScale, AddrDrainTimeout, AddrIsoTimeout, AddrResetTimeout, AddrOccTimeout};
       for (int unsigned c = 0; c < num_cores; c++) begin
         for (int unsigned offset = 0; offset < CoreMaskEnd; offset += 4) begin
           logic [12:0] addr;
@@ -242,7 +276,7 @@ package reg_model_pkg;
     endfunction
 
     function void unmapped_addresses(ref logic [12:0] list[$]);
-      list = {13'h001, 13'h002, 13'h007, 13'h020, 13'h024, 13'h120, 13'h3FC, 13'h402, 13'h450, 13'h45C,
+      list = {13'h001, 13'h002, 13'h007, 13'h022, 13'h034, 13'h0FC, 13'h120, 13'h3FC, 13'h402, 13'h450, 13'h45C,
               13'h480, 13'h4FC, 13'h550, 13'h1FFC, 13'h1FFF};
       list.push_back(core_addr(num_cores, CoreStatusOffset));
       list.push_back(core_addr(num_cores, CoreSettleOffset));
@@ -254,7 +288,7 @@ package reg_model_pkg;
       if (addr == AddrWidth) return read(addr) == 32'd0 ? 32'd1 : 32'd0;
       do begin
         value = $urandom & stored_bits(addr);
-      end while (value == read(addr) || value == reset_value(addr));
+      end while (value == read(addr) || value == reset_value(addr) || error(1'b1, addr, value));
       return value;
     endfunction
   endclass

@@ -27,8 +27,44 @@ package cpn_model_pkg;
   localparam int unsigned ErrLayout = 5;
   localparam int unsigned ErrDisagree = 6;
   localparam int unsigned ErrCore = 7;
+  localparam int unsigned ErrLbistDone = 8;
+  localparam int unsigned ErrLbistRefused = 9;
   localparam int unsigned ErrLaunchRefused = 10;
   localparam int unsigned ErrLayoutLost = 11;
+  localparam int unsigned ErrStrayAck = 12;
+  localparam int unsigned ErrCaptureRefused = 13;
+  localparam int unsigned ErrBits = 14;
+
+  // CORE_STATUS fields
+  localparam int unsigned StatusFailBit = 0;
+  localparam int unsigned StatusRefusedBit = 1;
+  localparam int unsigned StatusOccBit = 2;
+  localparam int unsigned StatusRestoreBit = 3;
+  localparam int unsigned StatusLbistRefusedBit = 4;
+  localparam int unsigned StatusLbistDoneBit = 5;
+  localparam int unsigned StatusLbistPassBit = 6;
+  localparam int unsigned StatusLbistBusyBit = 7;
+  localparam int unsigned StatusGrantedBit = 8;
+  localparam int unsigned StatusOwnerLsb = 9;
+  localparam int unsigned StatusWriteRefusedBit = 11;
+  localparam int unsigned StatusStrayAckBit = 12;
+  localparam int unsigned StatusCaptureRefusedBit = 13;
+  localparam int unsigned StatusPhaseLsb = 14;
+  localparam bit [31:0] StatusSticky = 32'h0000_383E;
+
+  // tile timeouts: a count per wait and a shared prescaler, with the top's default parameters
+  localparam int unsigned TimeoutDrain = 0;
+  localparam int unsigned TimeoutIso = 1;
+  localparam int unsigned TimeoutReset = 2;
+  localparam int unsigned TimeoutOcc = 3;
+  localparam int unsigned TimeoutSlots = 4;
+  localparam bit [15:0] TimeoutDefaults[TimeoutSlots] = '{16'd4096, 16'd1024, 16'd1024, 16'd256};
+  localparam bit [15:0] TimeoutMinCount = 16'd2;
+
+  // tile controller phases in CORE_STATUS
+  localparam int unsigned PhaseIdle = 0;
+  localparam int unsigned PhaseTest = 1;
+  localparam int unsigned PhaseRestore = 2;
 
   typedef bit [StateW-1:0] state_t;
 
@@ -247,6 +283,7 @@ package cpn_model_pkg;
     // knobs set by the test from the environment it builds
     bit capture_dead;
     bit blind;
+    longint refuse_capture_at;
 
     // parse side
     core_word_t words[$];
@@ -265,6 +302,15 @@ package cpn_model_pkg;
     bit fail;
     bit refused;
     bit occ_timeout;
+    bit restore_timeout;
+    bit stray_ack;
+    bit capture_refused;
+    bit lbist_refused;
+    bit lbist_done;
+    bit lbist_pass;
+    bit lbist_busy;
+    bit write_refused;
+    int unsigned phase;
     int unsigned shift_words;
     int unsigned captures_checked;
     int unsigned mismatch_words;
@@ -289,6 +335,7 @@ package cpn_model_pkg;
       reset_at = 0;
       capture_dead = 1'b0;
       blind = 1'b0;
+      refuse_capture_at = -1;
       in_bits = 0;
       mode = ModeOff;
       reload = 1'b0;
@@ -299,6 +346,10 @@ package cpn_model_pkg;
       fail = 1'b0;
       refused = 1'b0;
       occ_timeout = 1'b0;
+      clear_status('1);
+      lbist_pass = 1'b0;
+      lbist_busy = 1'b0;
+      phase = PhaseIdle;
       shift_words = 0;
       captures_checked = 0;
       mismatch_words = 0;
@@ -467,6 +518,12 @@ package cpn_model_pkg;
                 occ_timeout = 1'b1;
                 fail = 1'b1;
                 lenient_capture = 1'b1;
+              end else if (shifts_done == refuse_capture_at) begin
+                // the isolation acknowledge is low when the capture is asked for
+                in_error = 1'b1;
+                capture_refused = 1'b1;
+                fail = 1'b1;
+                refuse_capture_at = -1;
               end else begin
                 expect_capture = 1'b1;
               end
@@ -557,6 +614,19 @@ package cpn_model_pkg;
       return signature;
     endfunction
 
+    // A run that ended early leaves its chains unpredicted. Once its tile has been reset,
+    // the chains and the shift count are taken from the tile's records.
+    function void take_tile_state(longint tile_shifts);
+      tile_record_t record;
+      while (records.size() > 0) begin
+        record = records.pop_front();
+        chains = record.after;
+      end
+      shifts_done = tile_shifts;
+      expect_capture = 1'b0;
+      lenient_capture = 1'b0;
+    endfunction
+
     // the tile's chains are taken again at its next resync record
     function void resync_from_tile();
       resync_pending = 1'b1;
@@ -598,8 +668,24 @@ package cpn_model_pkg;
       fail = 1'b0;
       refused = 1'b0;
       occ_timeout = 1'b0;
+      clear_status('1);
+      lbist_pass = 1'b0;
+      lbist_busy = 1'b0;
       diag_pattern = 0;
       diag_clear();
+    endfunction
+
+    // a write of 1 to the sticky bits of CORE_STATUS, FAIL included
+    function void clear_status(bit [31:0] data);
+      if (data[StatusFailBit]) fail = 1'b0;
+      if (data[StatusRefusedBit]) refused = 1'b0;
+      if (data[StatusOccBit]) occ_timeout = 1'b0;
+      if (data[StatusRestoreBit]) restore_timeout = 1'b0;
+      if (data[StatusLbistRefusedBit]) lbist_refused = 1'b0;
+      if (data[StatusLbistDoneBit]) lbist_done = 1'b0;
+      if (data[StatusWriteRefusedBit]) write_refused = 1'b0;
+      if (data[StatusStrayAckBit]) stray_ack = 1'b0;
+      if (data[StatusCaptureRefusedBit]) capture_refused = 1'b0;
     endfunction
   endclass
 
@@ -924,6 +1010,10 @@ package cpn_model_pkg;
     bit launching;
     int unsigned stale_count;
     int unsigned crc_count;
+    bit [1:0] timeout_scale;
+    bit [15:0] timeout_count[TimeoutSlots];
+    bit [1:0] timeout_reset_scale;
+    bit [15:0] timeout_reset_count[TimeoutSlots];
 
     // knobs
     bit refuse_join[MaxCores];
@@ -961,6 +1051,8 @@ package cpn_model_pkg;
       packet_count = 0;
       frame_count = 0;
       access = new();
+      timeout_reset_scale = '0;
+      timeout_reset_count = TimeoutDefaults;
       reset_state();
     endfunction
 
@@ -993,6 +1085,8 @@ package cpn_model_pkg;
       launching = 1'b0;
       stale_count = 0;
       crc_count = 0;
+      timeout_scale = timeout_reset_scale;
+      timeout_count = timeout_reset_count;
       entries.delete();
       egress_crc = 32'hFFFF_FFFF;
       egress_crc_known = 1'b1;
@@ -1361,15 +1455,72 @@ package cpn_model_pkg;
 
     function bit [31:0] err_register();
       bit [31:0] value;
-      bit core_error;
       value = {24'd0, err};
       value[ErrLaunchRefused] = launch_refused;
       value[ErrLayoutLost] = layout_lost;
-      core_error = 1'b0;
+      value[ErrCore] = 1'b0;
       for (int c = 0; c < num_cores; c++) begin
-        core_error |= core[c].refused | core[c].occ_timeout;
+        value[ErrCore] |= core[c].refused | core[c].occ_timeout | core[c].restore_timeout |
+                          core[c].lbist_refused;
+        value[ErrLbistDone] |= core[c].lbist_done;
+        value[ErrLbistRefused] |= core[c].lbist_refused;
+        value[ErrStrayAck] |= core[c].stray_ack;
+        value[ErrCaptureRefused] |= core[c].capture_refused;
       end
-      value[ErrCore] = core_error;
+      return value;
+    endfunction
+
+    // reset values of the timeout registers, the top's parameters
+    function void timeout_parameters(int unsigned scale, bit [15:0] counts[TimeoutSlots]);
+      timeout_reset_scale = 2'(scale);
+      timeout_reset_count = counts;
+      timeout_scale = timeout_reset_scale;
+      timeout_count = timeout_reset_count;
+    endfunction
+
+    // a wait's timeout in bus cycles
+    function int unsigned timeout_cycles(int unsigned slot);
+      return int'(timeout_count[slot]) << timeout_scale;
+    endfunction
+
+    // a write to a count register, refused below the minimum count; returns the refusal
+    function bit timeout_write(int unsigned slot, bit [31:0] data);
+      if (data[15:0] < TimeoutMinCount) return 1'b1;
+      timeout_count[slot] = data[15:0];
+      return 1'b0;
+    endfunction
+
+    // a write of 1 to the sticky bits of ERR
+    function void clear_err(bit [31:0] data);
+      err &= ~data[6:0];
+      if (data[ErrLaunchRefused]) launch_refused = 1'b0;
+      if (data[ErrLayoutLost]) layout_lost = 1'b0;
+    endfunction
+
+    // the stream claims a core while the pending or the active set names it
+    function bit stream_claim(int unsigned c);
+      return core_on[c] || (pending.valid && pending.field[c].mode != ModeOff);
+    endfunction
+
+    function bit [31:0] status_register(int unsigned c);
+      bit [31:0] value;
+      bit claim;
+      claim = stream_claim(c);
+      value = '0;
+      value[StatusFailBit] = core[c].fail;
+      value[StatusRefusedBit] = core[c].refused;
+      value[StatusOccBit] = core[c].occ_timeout;
+      value[StatusRestoreBit] = core[c].restore_timeout;
+      value[StatusLbistRefusedBit] = core[c].lbist_refused;
+      value[StatusLbistDoneBit] = core[c].lbist_done;
+      value[StatusLbistPassBit] = core[c].lbist_pass;
+      value[StatusLbistBusyBit] = core[c].lbist_busy;
+      value[StatusGrantedBit] = claim && !refuse_join[c];
+      value[StatusOwnerLsb+:2] = claim ? 2'd1 : core[c].lbist_busy ? 2'd2 : 2'd0;
+      value[StatusWriteRefusedBit] = core[c].write_refused;
+      value[StatusStrayAckBit] = core[c].stray_ack;
+      value[StatusCaptureRefusedBit] = core[c].capture_refused;
+      value[StatusPhaseLsb+:2] = (claim && !refuse_join[c]) ? 2'(PhaseTest) : 2'(core[c].phase);
       return value;
     endfunction
 

@@ -49,6 +49,11 @@ package cpn_tb_pkg;
   localparam bit [RegAddrW-1:0] RegStaleCount = 13'h014;
   localparam bit [RegAddrW-1:0] RegCrcCount = 13'h018;
   localparam bit [RegAddrW-1:0] RegEpoch = 13'h01C;
+  localparam bit [RegAddrW-1:0] RegTimeoutScale = 13'h020;
+  localparam bit [RegAddrW-1:0] RegDrainTimeout = 13'h024;
+  localparam bit [RegAddrW-1:0] RegIsoTimeout = 13'h028;
+  localparam bit [RegAddrW-1:0] RegResetTimeout = 13'h02C;
+  localparam bit [RegAddrW-1:0] RegOccTimeout = 13'h030;
   localparam bit [RegAddrW-1:0] RegCoreBase = 13'h400;
   localparam bit [RegAddrW-1:0] CoreStatus = 13'h000;
   localparam bit [RegAddrW-1:0] CoreSettle = 13'h004;
@@ -73,8 +78,6 @@ package cpn_tb_pkg;
   localparam int unsigned StatusLbistBusy = 7;
   localparam int unsigned StatusOwnerLow = 9;
   localparam int unsigned StatusWriteRefused = 11;
-  localparam int unsigned ErrLbistDone = 8;
-  localparam int unsigned ErrLbistRefused = 9;
 
   typedef struct {
     bit [47:0]          seed;

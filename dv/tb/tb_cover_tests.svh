@@ -164,7 +164,7 @@
       send_config(withdrawn);
       send_data(withdrawn, streams, 10, 5);
       wait_egress_idle();
-      check_registers(~(24'(1) << last));
+      check_registers();
       waited = 0;
       while ((vif.drain_req[last] || vif.drain_ack[last]) && waited < 10000) begin
         @(posedge vif.clk);
@@ -175,8 +175,7 @@
       require(drain_falls == 1, $sformatf("%0d falls of the drain request", drain_falls));
       require(tile_isolations[last] == isolations, "the withdrawn join isolated the tile");
       require(tile_resets[last] == resets, "the withdrawn join reset the tile");
-      apb_expect(RegCoreBase + RegAddrW'(last * 'h100) + CoreStatus, 32'h0, 32'hE,
-                 "CORE_STATUS after the withdrawn join");
+      expect_core_status(last, "after the withdrawn join");
 
       // a new join is granted
       tile_knobs[last].drain_min = 2;
@@ -216,9 +215,8 @@
       send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
       wait_egress_idle(200000);
       wait_cycles(100);
-      check_registers(~(24'(1) << last));
+      check_registers();
       require(model.core[last].occ_timeout, "no capture timeout was predicted");
-      apb_expect(status_address, 32'h0, 32'h8, "RESTORE_TIMEOUT before the core leaves");
 
       // the core leaves, and the quiesce step waits on the open OCC request
       leave = layout_now;
@@ -229,14 +227,16 @@
       send_data(leave, streams, frames_for(leave, num_cores, streams), 4);
       wait_egress_idle();
       wait_cycles(1500);
-      apb_expect(status_address, 32'h8, 32'h8, "RESTORE_TIMEOUT after the quiesce step");
+      model.core[last].restore_timeout = 1'b1;
+      model.core[last].phase = PhaseRestore;
+      expect_core_status(last, "RESTORE_TIMEOUT after the quiesce step");
       require(vif.iso_req[last] && vif.drain_req[last] && vif.occ_req[last],
               "the tile was released while its OCC request is open");
 
       // the timeout is reported once, so the cleared bit stays clear while the wait goes on
       apb_write(status_address, 32'h8);
       wait_cycles(200);
-      apb_expect(status_address, 32'h0, 32'h8, "RESTORE_TIMEOUT reported twice for one wait");
+      expect_core_status(last, "RESTORE_TIMEOUT reported twice for one wait");
 
       // a join while the restore has timed out is refused within a few cycles
       rejoin = layout_now;
@@ -249,10 +249,10 @@
       send_data(rejoin, streams, frames_for(rejoin, num_cores, streams), 4);
       wait_egress_idle(3000);
       wait_cycles(50);
-      check_registers(~(24'(1) << last));
+      check_registers();
       require(model.core[last].refused, "the join was not refused");
       require(vif.iso_req[last] && !vif.scan_en[last], "the refused tile left isolation or scanned");
-      apb_expect(status_address, 32'h0, 32'h8, "RESTORE_TIMEOUT after the refused join");
+      expect_core_status(last, "RESTORE_TIMEOUT after the refused join");
 
       // the late OCC acknowledge ends the restore
       tile_knobs[last].occ_dead = 1'b0;
@@ -263,12 +263,11 @@
         waited++;
       end
       expect_restored(last);
+      wait_cycles(4);
+      model.core[last].phase = PhaseIdle;
       apb_write(status_address, 32'hF);
-      model.core[last].fail = 1'b0;
-      model.core[last].refused = 1'b0;
-      model.core[last].occ_timeout = 1'b0;
       model.core[last].capture_dead = 1'b0;
-      apb_expect(status_address, 32'h0, 32'hF, "CORE_STATUS after the clear");
+      expect_core_status(last, "after the clear");
 
       // a layout without the core ends the refusal, and the next join is granted
       leave.epoch = 4'd4;
@@ -318,6 +317,8 @@
         polls++;
       end while (!status[StatusLbistDone] && polls < 100);
       require(status[StatusLbistDone], "LBIST done never set after the refusal");
+      lbist_model_done(0, 1'b0);
+      model.core[0].refused = 1'b1;
       require(status[1] && !status[StatusLbistPass] && !status[StatusLbistBusy] &&
               !status[StatusLbistRefused],
               $sformatf("CORE_STATUS(0) %h after the refused run", status));
@@ -334,9 +335,8 @@
       drain_watch_on = 1'b0;
       apb_read(core_reg(0, CoreStatus), status);
       require(status_owner(status) == 0, $sformatf("owner %0d after the refused run", status_owner(status)));
+      expect_core_status(0, "after the refused run");
       apb_write(core_reg(0, CoreStatus), 32'h7 | (32'(1) << StatusLbistDone));
-      model.core[0].fail = 1'b0;
-      model.core[0].refused = 1'b0;
       lbist_run_checked(0, cases[0], cases[0].signature);
       stream_smoke(4'd1);
       finish_model();

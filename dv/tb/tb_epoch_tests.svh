@@ -112,9 +112,9 @@
     task check_loss_registers(string what);
       bit [31:0] errors;
       errors = model.err_register();
-      apb_expect(RegErr, errors, 32'h0000_0C7F, {what, ": ERR"});
-      apb_expect(RegEpoch, model.epoch_register(), 32'h0000_1F3F, {what, ": EPOCH"});
-      apb_expect(RegStaleCount, model.stale_count, 32'h0000_FFFF, {what, ": STALE_CNT"});
+      apb_expect(RegErr, errors, 32'hFFFF_FFFF, {what, ": ERR"});
+      apb_expect(RegEpoch, model.epoch_register(), 32'hFFFF_FFFF, {what, ": EPOCH"});
+      apb_expect(RegStaleCount, model.stale_count, 32'hFFFF_FFFF, {what, ": STALE_CNT"});
       apb_write(RegIrqEn, 32'h1 << ErrLayoutLost);
       wait_cycles(8);
       if (vif.irq !== errors[ErrLayoutLost]) begin

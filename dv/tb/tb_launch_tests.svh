@@ -101,8 +101,8 @@
     task expect_launch_registers(string what);
       bit [31:0] errors;
       errors = model.err_register();
-      launch_expect(RegEpoch, model.epoch_register(), 32'h0000_1F1F, {what, " EPOCH"});
-      launch_expect(RegErr, errors, 32'h0000_047F, {what, " ERR"});
+      launch_expect(RegEpoch, model.epoch_register(), 32'hFFFF_FFFF, {what, " EPOCH"});
+      launch_expect(RegErr, errors, 32'hFFFF_FFFF, {what, " ERR"});
     endtask
 
     task clear_launch_refused();

@@ -68,6 +68,13 @@
       if (!status[StatusLbistDone]) check_fail($sformatf("core %0d: LBIST done never set", core));
     endtask
 
+    // the outcome of a run as the pattern tool's signature decides it
+    function void lbist_model_done(int unsigned core, bit pass);
+      model.core[core].lbist_done = 1'b1;
+      model.core[core].lbist_pass = pass;
+      model.core[core].lbist_busy = 1'b0;
+    endfunction
+
     task wait_tile_restored(int unsigned core, int unsigned limit = 5000);
       int unsigned count;
       count = 0;
@@ -118,6 +125,7 @@
       captures = tile_captures[core];
       watch_drain();
       apb_write(core_reg(core, CoreLbistCtrl), 32'h1);
+      lbist_model_start(core);
 
       // the run inputs cannot change while the core is not idle
       if (refused_write) begin
@@ -127,9 +135,11 @@
         apb_write(core_reg(core, CoreLbistMask), 32'h0, 1'b1);
         apb_read(core_reg(core, CoreStatus), status);
         require(status[StatusWriteRefused], "write_refused not set by a refused write");
+        model.core[core].write_refused = 1'b1;
       end
 
       lbist_wait_done(core, status, busy_seen);
+      lbist_model_done(core, expect_pass);
       require(busy_seen, $sformatf("core %0d: LBIST never seen busy", core));
       if (status[StatusLbistPass] != expect_pass || status[StatusLbistRefused] ||
           status[StatusLbistBusy]) begin
@@ -138,7 +148,7 @@
       end
       lbist_check_signature(core, one.signature, $sformatf("seed %h patterns %0d", one.seed,
                                                            one.patterns));
-      apb_expect(RegErr, 32'h0000_0100, 32'h0000_0300, "ERR lbist summary after done");
+      apb_expect(RegErr, model.err_register(), 32'hFFFF_FFFF, "ERR lbist summary after done");
       wait_cycles(4);
       if (vif.irq !== 1'b1) check_fail($sformatf("core %0d: irq_o low after LBIST done", core));
 
@@ -169,7 +179,8 @@
       apb_read(core_reg(core, CoreStatus), data);
       require(!data[StatusLbistDone] && !data[StatusWriteRefused] && data[StatusLbistPass] == expect_pass,
               $sformatf("core %0d: CORE_STATUS %h after clearing done", core, data));
-      apb_expect(RegErr, 32'h0, 32'h0000_0300, "ERR lbist summary after clear");
+      expect_core_status(core, "after clearing done");
+      apb_expect(RegErr, model.err_register(), 32'hFFFF_FFFF, "ERR lbist summary after clear");
       wait_cycles(4);
       if (vif.irq !== 1'b0) check_fail($sformatf("core %0d: irq_o high after clearing done", core));
       apb_write(RegIrqEn, 32'h0);
@@ -223,6 +234,7 @@
       require(tx_queue.size() > 0, "stream already sent when LBIST started");
       apb_write(core_reg(0, CoreLbistCtrl), 32'h1);
       lbist_wait_done(0, status, busy_seen);
+      lbist_model_done(0, 1'b1);
       require(busy_seen, "LBIST never seen busy");
       require(status[StatusLbistPass] && !status[StatusLbistRefused],
               $sformatf("CORE_STATUS(0) %h after done", status));
@@ -304,9 +316,10 @@
           lbist_wins++;
           resets = tile_resets[0];
           lbist_wait_done(0, status, busy_seen);
+          lbist_model_done(0, 1'b1);
           require(status[StatusLbistPass], $sformatf("race delay %0d: LBIST without pass", delay));
           lbist_check_signature(0, cases[0].signature, $sformatf("race delay %0d", delay));
-          apb_expect(RegErr, 32'h0000_0100, 32'h0000_0300, "ERR after an accepted race start");
+          apb_expect(RegErr, model.err_register(), 32'hFFFF_FFFF, "ERR after an accepted race start");
           lbist_check_model(0, cases[0]);
           polls = 0;
           do begin
@@ -324,7 +337,8 @@
             check_fail($sformatf("race delay %0d: owner %0d after a refused start", delay,
                                  status_owner(status)));
           end
-          apb_expect(RegErr, 32'h0000_0200, 32'h0000_0300, "ERR after a refused race start");
+          model.core[0].lbist_refused = 1'b1;
+          apb_expect(RegErr, model.err_register(), 32'hFFFF_FFFF, "ERR after a refused race start");
         end
 
         // the layout is applied with the winner known, so the model predicts the field
@@ -338,7 +352,7 @@
         apb_write(core_reg(0, CoreStatus), 32'h0000_0831);
         model.core[0].fail = 1'b0;
         wait_cycles(10);
-        apb_expect(core_reg(0, CoreStatus), 32'h0, 32'h0000_0EB1, "CORE_STATUS(0) after the race");
+        expect_core_status(0, $sformatf("race delay %0d, after the race", delay));
       end
       $display("owner race: LBIST won %0d, stream won %0d, %0d changes of winner", lbist_wins,
                stream_wins, flips);
@@ -459,6 +473,6 @@
         apb_expect(core_reg(c, CoreDiagCount), 32'h0, 32'h0007_FFFF, "DIAG_COUNT after clear");
         apb_expect(core_reg(c, CoreDiagEntryA), 32'h0, 32'hFFFF_FFFF, "DIAG_ENTRY_A(0) after clear");
         apb_expect(core_reg(c, CoreDiagEntryB), 32'h0, 32'hFFFF_FFFF, "DIAG_ENTRY_B(0) after clear");
-        apb_expect(core_reg(c, CoreStatus), 32'h1, 32'h1, "FAIL after a log clear");
+        expect_core_status(c, "after a log clear");
       end
     endtask

@@ -133,6 +133,7 @@
         end
       end
       lbist_wait_done(0, status, busy_seen);
+      lbist_model_done(0, 1'b0);
       require(!status[StatusLbistPass] && !status[StatusLbistBusy],
               $sformatf("CORE_STATUS(0) %h after the run ended in a capture error", status));
       require(tile_captures[0] == captures, "a capture reached the tile after the reset");
@@ -155,7 +156,6 @@
     // and only core 1 may report a restore timeout.
     task test_tile_ctl_reset_ack_timeout();
       localparam int unsigned IsoTimeout = 1024;
-      localparam int unsigned StatusRestoreTimeout = 3;
       bit [31:0] status;
       int unsigned waited;
       ready_percent = 100;
@@ -201,14 +201,10 @@
       join
       wait_cycles(40);
 
-      apb_read(core_reg(0, CoreStatus), status);
-      if (status[StatusRestoreTimeout]) begin
-        check_fail("core 0: restore timeout after a wait of exactly the isolation timeout");
-      end
-      apb_read(core_reg(1, CoreStatus), status);
-      if (!status[StatusRestoreTimeout]) begin
-        check_fail("core 1: no restore timeout after a wait one cycle past the isolation timeout");
-      end
+      // core 0 waited exactly the timeout and reports nothing
+      model.core[1].restore_timeout = 1'b1;
+      expect_core_status(0, "a wait of exactly the isolation timeout");
+      expect_core_status(1, "a wait one cycle past the isolation timeout");
       for (int c = 0; c < num_cores; c++) wait_tile_restored(c);
 
       // traffic right after the reset

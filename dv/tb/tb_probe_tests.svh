@@ -198,6 +198,7 @@
             if (data[10:9] == 2'd1 && model.core_on[core] && !model.pending.valid &&
                 model.entries.size() < 8 && !rx_busy) begin
               apb_write(core_reg(core, CoreLbistSeedLo), $urandom, 1'b1);
+              model.core[core].write_refused = 1'b1;
               apb_expect(core_reg(core, CoreStatus), 32'h1 << StatusWriteRefused,
                          32'h1 << StatusWriteRefused, "WRITE_REFUSED after a refused run write");
               apb_write(core_reg(core, CoreStatus), 32'h1 << StatusWriteRefused);

@@ -321,7 +321,7 @@
       send_data(layout_now, streams, frames_for(layout_now, num_cores, streams), 4);
       stop_all(4'd4);
       finish_model();
-      check_registers('0);
+      check_registers();
       for (int c = 0; c < num_cores; c++) begin
         require(tile_captures[c] == captures_before[c],
                 $sformatf("core %0d captured after it lost the permit", c));
@@ -540,8 +540,17 @@
       for (int kind = 0; kind < 2; kind++) begin
         if (kind == 0) tile_knobs[last].drain_never = 1'b1;
         else begin
-          tile_knobs[last].iso_min = 900;
-          tile_knobs[last].iso_max = 950;
+          // The late acknowledge comes well after the register check below. Its fall is made
+          // quick as soon as it rises, so the release of isolation does not time out.
+          tile_knobs[last].iso_min = 1100;
+          tile_knobs[last].iso_max = 1150;
+          fork
+            begin
+              wait (vif.iso_ack[last]);
+              tile_knobs[last].iso_min = 1;
+              tile_knobs[last].iso_max = 10;
+            end
+          join_none
         end
         next = layout_now;
         next.epoch = 4'(2 + 2 * kind);
@@ -554,7 +563,10 @@
         send_data(next, streams, 20, 5);
         wait_egress_idle(100000);
         wait_cycles(100);
-        check_registers(~(24'(1) << last));
+        // a refused join releases the tile, and the late acknowledge holds that release
+        model.core[last].phase = PhaseRestore;
+        check_registers($sformatf("refused join, kind %0d", kind));
+        model.core[last].phase = PhaseIdle;
         require(model.core[last].refused, "the join was not refused");
 
         // the request stays up until its late acknowledge, then the tile is released
@@ -660,7 +672,7 @@
       wait_egress_idle();
       wait_cycles(20);
       require(verdict_apply_known, "the apply verdict was never seen at node 1");
-      apb_expect(RegErr, 32'h0, 32'h40, "ERR before the fault");
+      check_registers("before the fault");
 
       // an active packet that reaches node 1 tagged apply
       fault_verdict_force = 1'b1;
@@ -800,10 +812,7 @@
             model.core[c].in_error = 1'b1;
           end
           wait_egress_idle(100000);
-          for (int c = 0; c < num_cores; c++) begin
-            apb_expect(RegCoreBase + RegAddrW'(c * 'h100) + CoreStatus, 32'h1, 32'h1,
-                       $sformatf("%s: CORE_STATUS[%0d] fail flag", what, c));
-          end
+          for (int c = 0; c < num_cores; c++) expect_core_status(c, {what, ", the fail flag"});
           stop_all((epoch % 7) + 1);
           epoch = (epoch % 7) + 1;
           wait_egress_idle(100000);

@@ -88,6 +88,7 @@ package tb_test_pkg;
       bit [31:0] rdata;
       bit error;
       apb_access(1'b1, address, data, rdata, error);
+      if (!error) model_write(address, data);
       if (error != expect_error) begin
         check_fail($sformatf("APB write %h to %h: PSLVERR %0b, expected %0b", data, address,
                              error, expect_error));
@@ -209,30 +210,89 @@ package tb_test_pkg;
       end
     endtask
 
-    task check_registers(bit [MaxCores-1:0] check_permit = '1);
-      bit [31:0] status;
-      bit [31:0] care;
-      bit [31:0] errors;
-      apb_expect(RegErr, model.err_register(), 32'h0000_00FF, "ERR");
-      apb_expect(RegStaleCount, model.stale_count, 32'hFFFF_FFFF, "STALE_CNT");
-      apb_expect(RegCrcCount, model.crc_count, 32'h0000_FFFF, "CRC_CNT");
-      apb_expect(RegEpoch, model.epoch_register(), 32'h0000_1F1F, "EPOCH");
-      for (int c = 0; c < num_cores; c++) begin
-        status = '0;
-        status[0] = model.core[c].fail;
-        status[1] = model.core[c].refused;
-        status[2] = model.core[c].occ_timeout;
-        status[8] = model.core_on[c] || (model.pending.valid &&
-                                         model.pending.field[c].mode != ModeOff);
-        care = 32'h0000_0007 | (check_permit[c] ? 32'h100 : 32'h0);
-        apb_expect(RegCoreBase + RegAddrW'(c * 'h100) + CoreStatus, status, care,
-                   $sformatf("CORE_STATUS[%0d]", c));
+    function bit is_core_status(bit [RegAddrW-1:0] address, output int unsigned core);
+      core = (int'(address) - int'(RegCoreBase)) / 'h100;
+      return address >= RegCoreBase && address[7:0] == CoreStatus[7:0] && core < num_cores;
+    endfunction
+
+    // a performed write to a W1C register clears the same bits in the model
+    function void model_write(bit [RegAddrW-1:0] address, bit [31:0] data);
+      int unsigned core;
+      if (address == RegErr) model.clear_err(data);
+      else if (address == RegTimeoutScale) model.timeout_scale = data[1:0];
+      else if (address >= RegDrainTimeout && address <= RegOccTimeout && address[1:0] == 2'b00) begin
+        if (model.timeout_write((address - RegDrainTimeout) / 4, data)) begin
+          check_fail($sformatf("a count of %0d written to %h was taken", data[15:0], address));
+        end
+      end else if (is_core_status(address, core)) model.core[core].clear_status(data);
+    endfunction
+
+    task check_timeouts(string what);
+      apb_expect(RegTimeoutScale, 32'(model.timeout_scale), 32'hFFFF_FFFF, {what, ": TIMEOUT_SCALE"});
+      for (int slot = 0; slot < TimeoutSlots; slot++) begin
+        apb_expect(RegDrainTimeout + RegAddrW'(4 * slot), 32'(model.timeout_count[slot]),
+                   32'hFFFF_FFFF, $sformatf("%s: timeout register %0d", what, slot));
       end
-      apb_write(RegIrqEn, 32'h0000_00FF);
+    endtask
+
+    task expect_core_status(int unsigned core, string what);
+      settle_tiles();
+      apb_expect(RegCoreBase + RegAddrW'(core * 'h100) + CoreStatus, model.status_register(core),
+                 32'hFFFF_FFFF, $sformatf("%s: CORE_STATUS(%0d)", what, core));
+    endtask
+
+    // every request low, and every acknowledge low that the test does not hold high itself
+    function bit tile_quiet(int unsigned core);
+      return !vif.drain_req[core] && !vif.iso_req[core] && !vif.tile_rst_req[core] &&
+             !vif.occ_req[core] && (!vif.drain_ack[core] || tile_knobs[core].drain_hold) &&
+             (!vif.iso_ack[core] || tile_knobs[core].iso_hold) &&
+             (!tile_rst_ack_now[core] || tile_knobs[core].reset_hold) &&
+             (!vif.occ_ack[core] || tile_knobs[core].occ_hold);
+    endfunction
+
+    // A restore or a join may still run when the traffic has ended. The status is read
+    // only once each tile is where the model has it: quiet when idle, isolated when granted.
+    task settle_tiles(int unsigned limit = 20000);
+      bit [31:0] status;
+      int unsigned waited;
+      bit settled;
+      waited = 0;
+      do begin
+        settled = 1'b1;
+        for (int c = 0; c < num_cores; c++) begin
+          status = model.status_register(c);
+          case (status[StatusPhaseLsb+:2])
+            2'(PhaseIdle): if (!tile_quiet(c)) settled = 1'b0;
+            2'(PhaseTest): begin
+              if (status[StatusGrantedBit] && !(vif.iso_req[c] && vif.iso_ack[c])) begin
+                settled = 1'b0;
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+        if (!settled) @(posedge vif.clk);
+        waited++;
+      end while (!settled && waited < limit);
+      wait_cycles(6);
+    endtask
+
+    task check_registers(string what = "registers");
+      bit [31:0] errors;
+      settle_tiles();
+      apb_expect(RegErr, model.err_register(), 32'hFFFF_FFFF, {what, ": ERR"});
+      apb_expect(RegStaleCount, model.stale_count, 32'hFFFF_FFFF, {what, ": STALE_CNT"});
+      apb_expect(RegCrcCount, model.crc_count, 32'hFFFF_FFFF, {what, ": CRC_CNT"});
+      apb_expect(RegEpoch, model.epoch_register(), 32'hFFFF_FFFF, {what, ": EPOCH"});
+      check_timeouts(what);
+      for (int c = 0; c < num_cores; c++) expect_core_status(c, what);
+      apb_write(RegIrqEn, (32'd1 << ErrBits) - 1);
       wait_cycles(8);
       errors = model.err_register();
-      if (vif.irq !== (errors[7:0] != 0)) begin
-        check_fail($sformatf("irq_o %b with ERR %h and IRQ_EN ff", vif.irq, errors[7:0]));
+      if (vif.irq !== (errors[ErrBits-1:0] != 0)) begin
+        check_fail($sformatf("%s: irq_o %b with ERR %h and every IRQ_EN bit set", what, vif.irq,
+                             errors));
       end
       apb_write(RegIrqEn, 32'h0);
     endtask
@@ -623,7 +683,10 @@ package tb_test_pkg;
       send_data(next, streams, 30, 5);
       wait_egress_idle();
       wait_cycles(100);
-      check_registers();
+      // a refused join releases the tile, and a drain that never came holds that release
+      model.core[num_cores-1].phase = PhaseRestore;
+      check_registers("the refused join");
+      model.core[num_cores-1].phase = PhaseIdle;
       require(model.core[num_cores-1].refused, "the join was not refused");
 
       // the late drain acknowledge completes the handshake, the next join is granted
@@ -705,7 +768,7 @@ package tb_test_pkg;
       send_data(layout_now, streams, 40, 4);
       wait_egress_idle(200000);
       wait_cycles(100);
-      check_registers(~(24'(1) << (num_cores - 1)));
+      check_registers();
       require(model.core[num_cores-1].occ_timeout, "no capture timeout was predicted");
 
       // the late acknowledge completes the handshake and the tile is restored
@@ -880,10 +943,10 @@ package tb_test_pkg;
       apb_write(RegWidth, 32'h2);
       apb_write(RegId, 32'h1234_5678);
       apb_expect(RegId, 32'hC0E5_0100 | num_cores, 32'hFFFF_FFFF, "ID after a write");
-      apb_read(13'h020, data, 1'b1);
+      apb_read(13'h034, data, 1'b1);
       apb_read(13'h3FC, data, 1'b1);
       apb_read(13'h006, data, 1'b1);
-      apb_write(13'h024, 32'h1, 1'b1);
+      apb_write(13'h0FC, 32'h1, 1'b1);
       apb_read(RegCoreBase + 13'h050, data, 1'b1);
       apb_read(RegCoreBase + RegAddrW'(num_cores * 'h100), data, 1'b1);
       for (int c = 0; c < num_cores; c++) begin
@@ -935,6 +998,8 @@ package tb_test_pkg;
     `include "tb_cover_tests.svh"
     `include "tb_probe_tests.svh"
 
+    `include "tb_net_tests.svh"
+
     task run_test();
       case (test_name)
         "smoke": test_smoke();
@@ -972,6 +1037,18 @@ package tb_test_pkg;
         "stale_config_16": test_stale_config_16();
         "lbist_signature": test_lbist_signature();
         "lbist_mixed": test_lbist_mixed();
+        "lbist_final_drop": test_lbist_final_drop();
+        "timeout_drain": test_timeout_join(TimeoutDrain);
+        "timeout_iso": test_timeout_join(TimeoutIso);
+        "timeout_reset": test_timeout_reset();
+        "timeout_occ": test_timeout_occ();
+        "timeout_refused_write": test_timeout_refused_write();
+        "timeout_write_running": test_timeout_write_running();
+        "timeout_params": test_timeout_params();
+        "stray_ack_status": test_stray_ack_status();
+        "capture_refused_status": test_capture_refused_status();
+        "restore_phase_poll": test_restore_phase_poll();
+        "fail_clear_error_wait": test_fail_clear_error_wait();
         "owner_race": test_owner_race();
         "diag_log": test_diag_log();
         "egress_stall_responses": test_egress_stall_responses();

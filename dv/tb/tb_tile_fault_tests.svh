@@ -36,7 +36,7 @@
       shifts_before = tile_shifts[0];
 
       wait_egress_idle(200000);
-      apb_expect(RegCoreBase + CoreStatus, 32'h1, 32'h1, "CORE_STATUS[0] fail flag after the drop");
+      expect_core_status(0, "the fail flag after the drop");
       stop_all(4'd2);
       finish_model();
       check_registers();
@@ -50,7 +50,7 @@
 
     // The last core's isolation acknowledge rises while its controller is idle and stays
     // high. A join of that core is refused within the isolation timeout, its field passes
-    // unchanged, the stream goes on, and the stray acknowledge sets RESTORE_TIMEOUT. Once the
+    // unchanged, the stream goes on, and the stray acknowledge sets STRAY_ACK. Once the
     // acknowledge has fallen, a new join is granted.
     task test_iso_ack_stuck_join();
       layout_t next;
@@ -81,9 +81,9 @@
       send_data(next, streams, 30, 5);
       wait_egress_idle(100000);
       wait_cycles(100);
-      check_registers(~(24'(1) << last));
+      model.core[last].stray_ack = 1'b1;
+      check_registers("after the stray acknowledge");
       require(model.core[last].refused, "the join was not refused");
-      apb_expect(status_address, 32'h8, 32'h8, "RESTORE_TIMEOUT after the stray acknowledge");
       require(!vif.drain_req[last] && !vif.iso_req[last] && !vif.scan_en[last],
               "the refused tile was asked to drain or isolate");
 
@@ -97,9 +97,7 @@
       send_data(layout_now, streams, 4, 2);
       wait_egress_idle();
       wait_cycles(100);
-      apb_write(status_address, 32'hF);
-      model.core[last].refused = 1'b0;
-      model.core[last].fail = 1'b0;
+      apb_write(status_address, StatusSticky | 32'h1);
       next.epoch = 4'd4;
       streams[last] = new(ModeStream, 1'b1);
       streams[last].add_patterns(2);

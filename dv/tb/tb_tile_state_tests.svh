@@ -61,27 +61,13 @@
       endcase
     endfunction
 
-    function bit [3:0] status_expected(int unsigned core, bit restore_timeout);
-      bit [3:0] status;
-      status = '0;
-      status[StatusBitFail] = model.core[core].fail;
-      status[StatusBitRefused] = model.core[core].refused;
-      status[StatusBitOcc] = model.core[core].occ_timeout;
-      status[StatusBitRestore] = restore_timeout;
-      return status;
-    endfunction
-
-    task expect_status(int unsigned core, bit [3:0] expected, string what);
-      apb_expect(core_reg(core, CoreStatus), 32'(expected), 32'hF,
-                 $sformatf("%s: CORE_STATUS(%0d) bits 3:0", what, core));
+    task expect_status(int unsigned core, string what);
+      expect_core_status(core, what);
     endtask
 
     // clears the status bits the round expected, in the registers and the model
     task clear_status(int unsigned core);
-      apb_write(core_reg(core, CoreStatus), 32'hF);
-      model.core[core].fail = 1'b0;
-      model.core[core].refused = 1'b0;
-      model.core[core].occ_timeout = 1'b0;
+      apb_write(core_reg(core, CoreStatus), StatusSticky | 32'h1);
       model.refuse_join[core] = 1'b0;
       wait_cycles(8);
     endtask
@@ -297,8 +283,7 @@
                 $sformatf("%s: %0d tile resets and %0d captures, 1 and 1 expected in the next test",
                           what, tile_resets[0] - resets_before, tile_captures[0] - captures_before));
         wait_register_access();
-        expect_status(0, status_expected(0, 1'b0), what);
-        apb_expect(core_reg(0, CoreStatus), 32'h0, 32'h100, $sformatf("%s: GRANTED", what));
+        expect_status(0, what);
       end else begin
         fork
           watch_first_request(0, 3000);
@@ -326,8 +311,7 @@
                   $sformatf("%s: %0d tile resets, 1 expected at the end of the test", what,
                             tile_resets[0] - resets_before));
         end
-        expect_status(0, status_expected(0, 1'b0), what);
-        apb_expect(core_reg(0, CoreStatus), 32'h0, 32'h100, $sformatf("%s: GRANTED", what));
+        expect_status(0, what);
       end
       check_registers();
       clear_status(0);
@@ -456,8 +440,8 @@
               $sformatf("%s: core 0 made %0d captures in the two tests, %0d expected", what,
                         tile_captures[0] - captures_before, long_hold ? 1 : 2));
       wait_register_access();
-      expect_status(0, status_expected(0, long_hold), what);
-      apb_expect(core_reg(0, CoreStatus), 32'h0, 32'h100, $sformatf("%s: GRANTED", what));
+      model.core[0].restore_timeout = long_hold;
+      expect_status(0, what);
       clear_status(0);
       check_registers();
     endtask
@@ -551,16 +535,17 @@
       send_data(next, streams, 30, 5);
       wait_cycles_from(held_at, TileDrainTimeout - 200);
       apb_read(core_reg(last, CoreStatus), status);
-      require(status[StatusBitRefused] == 1'b0 && status[StatusBitRestore] == 1'b0,
+      require(status[StatusBitRefused] == 1'b0 && status[StatusStrayAckBit] == 1'b0,
               $sformatf("CORE_STATUS(%0d) %h, the stray drain acknowledge timed out early", last, status));
       wait_cycles_from(held_at, TileDrainTimeout + 100);
+      model.core[last].stray_ack = 1'b1;
       apb_read(core_reg(last, CoreStatus), status);
-      require(status[StatusBitRefused] && status[StatusBitRestore],
-              $sformatf("CORE_STATUS(%0d) %h, REFUSED and RESTORE_TIMEOUT expected 100 cycles after the drain timeout",
+      require(status[StatusBitRefused] && status[StatusStrayAckBit],
+              $sformatf("CORE_STATUS(%0d) %h, REFUSED and STRAY_ACK expected 100 cycles after the drain timeout",
                         last, status));
       wait_egress_idle(100000);
       wait_cycles(100);
-      check_registers(~(24'(1) << last));
+      check_registers();
       require(model.core[last].refused, "the join was not refused");
       require(!vif.drain_req[last] && !vif.iso_req[last] && !vif.scan_en[last],
               "the refused tile was asked to drain or isolate");
@@ -587,7 +572,7 @@
       send_data(layout_now, streams, 4, 2);
       wait_egress_idle(100000);
       wait_idle_tile(last, "after the granted join");
-      expect_status(last, 4'h0, "a join after the stuck acknowledge fell");
+      expect_status(last, "a join after the stuck acknowledge fell");
       check_registers();
       expect_captures(last, 1);
 
@@ -614,7 +599,7 @@
       stop_all(4'd7);
       finish_model();
       wait_idle_tile(last, "after the short stuck acknowledge");
-      expect_status(last, 4'h0, "a join waiting on a stuck acknowledge that fell before its timeout");
+      expect_status(last, "a join waiting on a stuck acknowledge that fell before its timeout");
       check_registers();
       expect_captures(last, 2);
       for (int c = 0; c < num_cores; c++) expect_restored(c);
@@ -653,7 +638,7 @@
       tile_knobs[0].drain_drop = 1'b0;
       wait_egress_idle(100000);
       for (int c = 0; c < num_cores; c++) wait_idle_tile(c, "after a short drain loss");
-      expect_status(0, status_expected(0, 1'b0), "a short loss of the drain acknowledge");
+      expect_status(0, "a short loss of the drain acknowledge");
       check_registers();
 
       // a loss past the drain timeout, from the first pattern into the restore
@@ -681,9 +666,12 @@
       require(tile_resets[0] == resets_before + 1, "core 0 tile not reset in the restore");
       wait_cycles_from(lost_at, TileDrainTimeout + 200);
       require(vif.drain_req[0], "drain request dropped before its acknowledge returned");
-      expect_status(0, status_expected(0, 1'b1), "a drain acknowledge lost past its timeout");
+      model.core[0].restore_timeout = 1'b1;
+      model.core[0].phase = PhaseRestore;
+      expect_status(0, "a drain acknowledge lost past its timeout");
       tile_knobs[0].drain_drop = 1'b0;
       for (int c = 0; c < num_cores; c++) wait_idle_tile(c, "after a long drain loss");
+      model.core[0].phase = PhaseIdle;
       apb_write(core_reg(0, CoreStatus), 32'h8);
       wait_cycles(8);
       check_registers();
@@ -726,9 +714,10 @@
       tile_knobs[last].reset_hold = 1'b1;
       held_at = $realtime;
       wait_cycles_from(held_at, TileResetTimeout - 200);
-      expect_status(last, 4'h0, "a stray tile reset acknowledge before its timeout");
+      expect_status(last, "a stray tile reset acknowledge before its timeout");
       wait_cycles_from(held_at, TileResetTimeout + 100);
-      expect_status(last, 4'h8, "a stray tile reset acknowledge in Idle past its timeout");
+      model.core[last].stray_ack = 1'b1;
+      expect_status(last, "a stray tile reset acknowledge in Idle past its timeout");
       next = layout_now;
       next.epoch = 4'd2;
       spread = spread_layout(4'd0, ModeStream, 1'b0, 24, 0);
@@ -743,8 +732,8 @@
       require(model.core[last].refused, "the join was not refused");
       require(!vif.drain_req[last] && !vif.iso_req[last] && !vif.tile_rst_req[last] && !vif.scan_en[last],
               "the tile was asked to drain, isolate or reset under a stray tile reset acknowledge");
-      expect_status(last, status_expected(last, 1'b1), "a join under a stray tile reset acknowledge");
-      check_registers(~(24'(1) << last));
+      expect_status(last, "a join under a stray tile reset acknowledge");
+      check_registers();
       tile_knobs[last].reset_hold = 1'b0;
       layout_now = next;
       layout_now.epoch = 4'd3;
@@ -773,7 +762,7 @@
       wait_cycles(random_range(40, 100));
       tile_knobs[0].reset_hold = 1'b0;
       require(tile_shifts[0] > shifts_before, "core 0 stopped shifting under a short stray tile reset acknowledge");
-      expect_status(0, 4'h0, "a short stray tile reset acknowledge under the permit");
+      expect_status(0, "a short stray tile reset acknowledge under the permit");
       waited = 0;
       while (!(vif.shift[0] && tile_shifts[0] >= shifts_before + 2 * ChainLength) && waited < 40000) begin
         @(posedge vif.clk);
@@ -789,17 +778,25 @@
         @(posedge vif.clk);
         waited++;
       end
+      // The timeout falls in the restore when the test has ended well before it, and is then
+      // a restore timeout. Under the permit it would be a stray acknowledge.
+      require($realtime + 100 * model.access.clk_period < held_at + TileResetTimeout * model.access.clk_period,
+              "the test with the stray tile reset acknowledge ended too close to its timeout");
       wait_cycles(100);
       require(!vif.tile_rst_req[0] && vif.iso_req[0] && tile_resets[0] == resets_before,
               $sformatf("tile reset request %0b, isolation request %0b, %0d tile resets at the end of the test with the stray acknowledge high",
                         vif.tile_rst_req[0], vif.iso_req[0], tile_resets[0] - resets_before));
       wait_cycles_from(held_at, TileResetTimeout + 200);
-      expect_status(0, status_expected(0, 1'b1), "a stray tile reset acknowledge under the permit past its timeout");
+      model.core[0].restore_timeout = 1'b1;
+      model.core[0].phase = PhaseRestore;
+      expect_status(0, "a stray tile reset acknowledge under the permit past its timeout");
       require(!vif.tile_rst_req[0] && vif.iso_req[0],
               $sformatf("tile reset request %0b, isolation request %0b past the timeout with the stray acknowledge high",
                         vif.tile_rst_req[0], vif.iso_req[0]));
       tile_knobs[0].reset_hold = 1'b0;
       for (int c = 0; c < num_cores; c++) wait_idle_tile(c, "after the stray tile reset acknowledge");
+      wait_cycles(4);
+      model.core[0].phase = PhaseIdle;
       require(tile_resets[0] == resets_before + 1,
               $sformatf("core 0: %0d tile resets in the restore, 1 expected", tile_resets[0] - resets_before));
       apb_write(core_reg(0, CoreStatus), 32'h8);
@@ -844,9 +841,10 @@
       tile_knobs[last].occ_hold = 1'b1;
       held_at = $realtime;
       wait_cycles_from(held_at, TileOccTimeout - 100);
-      expect_status(last, 4'h0, "a stray OCC acknowledge before its timeout");
+      expect_status(last, "a stray OCC acknowledge before its timeout");
       wait_cycles_from(held_at, TileOccTimeout + 100);
-      expect_status(last, 4'h4, "a stray OCC acknowledge in Idle past its timeout");
+      model.core[last].occ_timeout = 1'b1;
+      expect_status(last, "a stray OCC acknowledge in Idle past its timeout");
       next = layout_now;
       next.epoch = 4'd2;
       spread = spread_layout(4'd0, ModeStream, 1'b0, 24, 0);
@@ -862,8 +860,8 @@
       require(model.core[last].refused, "the join was not refused");
       require(!vif.drain_req[last] && !vif.iso_req[last] && !vif.occ_req[last] && !vif.scan_en[last],
               "the tile was asked to drain, isolate or capture under a stray OCC acknowledge");
-      expect_status(last, status_expected(last, 1'b0), "a join under a stray OCC acknowledge");
-      check_registers(~(24'(1) << last));
+      expect_status(last, "a join under a stray OCC acknowledge");
+      check_registers();
       tile_knobs[last].occ_hold = 1'b0;
       layout_now = next;
       layout_now.epoch = 4'd3;
@@ -912,7 +910,7 @@
       tile_knobs[last].occ_hold = 1'b0;
       finish_model();
       wait_idle_tile(last, "after the stray OCC acknowledges");
-      expect_status(last, status_expected(last, 1'b0), "short stray OCC acknowledges");
+      expect_status(last, "short stray OCC acknowledges");
       check_registers();
       expect_captures(last, 4);
       for (int c = 0; c < num_cores; c++) expect_restored(c);

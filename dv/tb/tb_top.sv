@@ -3,7 +3,12 @@ module tb_top
   import cpn_tb_pkg::*;
   import tb_test_pkg::*;
 #(
-  parameter int unsigned NumCores = 2
+  parameter int unsigned NumCores = 2,
+  parameter int unsigned TimeoutScale = 0,
+  parameter int unsigned DrainTimeout = 4096,
+  parameter int unsigned IsoTimeout = 1024,
+  parameter int unsigned ResetTimeout = 1024,
+  parameter int unsigned OccTimeout = 256
 );
 
   timeunit 1ns;
@@ -87,7 +92,12 @@ module tb_top
   assign bus.out_ready = out_ready;
 
   cpn_top #(
-    .NumCores(NumCores)
+    .NumCores    (NumCores),
+    .TimeoutScale(TimeoutScale),
+    .DrainTimeout(DrainTimeout),
+    .IsoTimeout  (IsoTimeout),
+    .ResetTimeout(ResetTimeout),
+    .OccTimeout  (OccTimeout)
   ) u_dut (
     .clk_i          (bus.clk),
     .rst_ni         (bus.rst_n),
@@ -330,6 +340,8 @@ module tb_top
     end
     default_knobs();
     model = new(NumCores);
+    model.timeout_parameters(TimeoutScale, '{16'(DrainTimeout), 16'(IsoTimeout), 16'(ResetTimeout),
+                                           16'(OccTimeout)});
     model.access.clk_period = 2 * ClkHalf;
     model.access.pclk_period = 2 * PclkHalf;
     model.access.tck_period = 2 * TckHalf;

@@ -588,7 +588,10 @@
       require(model.core[0].refused, "the join of core 0 was not refused");
       require(vif.drain_req[0] && !vif.iso_req[0], "drain request not held after the timeout");
       require(!vif.scan_en[0], "scan enable on the refused core");
-      check_registers(~24'(1));
+      // a refused join releases the tile, and a drain that never came holds that release
+      model.core[0].phase = PhaseRestore;
+      check_registers("the refused join");
+      model.core[0].phase = PhaseIdle;
       refused_at = payload_words_checked;
 
       // more traffic under the refusal, then the late acknowledge releases the tile
