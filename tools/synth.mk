@@ -20,18 +20,40 @@ SYNTH_LIBS = \
 # the platform's own list of cells that layout does not take
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_RESETS = rst_ni tile_ctl_rst_ni presetn_i trst_ni
+# the size parameter of the top, and the figures of summary.txt that must be
+# present and not negative
+SYNTH_PARAM = NumCores
+SYNTH_FIGURES = worst_setup_slack_ps reset_to_output_slack_ps estimated_setup_slack_ps
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_SIZES))
+# the scheduler as a block of its own, at 16 tiles
+SCHED_SYNTH_SIZES ?= 16
+SCHED_SYNTH_ARGS = TOP=cpn_sched_top RTL_LIST=rtl/sched/cpn_sched.f SYNTH_SDC=syn/cpn_sched_top.sdc \
+  SYNTH_PARAM=NumTiles SYNTH_RESETS=rst_ni SYNTH_FIGURES="worst_setup_slack_ps estimated_setup_slack_ps"
+# The scheduler has one reset domain, so no path runs through a reset pin into
+# the registers of another domain, and its summary has no reset-to-output
+# figure. Recovery and removal are timed by the layout.
+
+.PHONY: synth synth-net synth-sched $(addprefix synth-,$(SYNTH_SIZES))
+
+# Both blocks are synthesized, and the target fails if either failed.
+synth:
+	@status=0; \
+	$(MAKE) synth-net || status=1; \
+	$(MAKE) synth-sched || status=1; \
+	exit $$status
+
+synth-sched:
+	$(MAKE) synth-net SYNTH_SIZES="$(SCHED_SYNTH_SIZES)" SYNTH_DIR=build/syn_sched $(SCHED_SYNTH_ARGS)
 
 # The figures of every size are printed, then the target fails if any clock
 # is missed by the timing of the mapped netlist or by the layout estimate.
-synth: $(addprefix synth-,$(SYNTH_SIZES))
+synth-net: $(addprefix synth-,$(SYNTH_SIZES))
 	@status=0; \
 	for size in $(SYNTH_SIZES); do \
 	  summary=$(SYNTH_DIR)/cores$$size/summary.txt; \
 	  echo "== $$summary"; \
 	  cat $$summary || { status=1; continue; }; \
-	  for name in worst_setup_slack_ps reset_to_output_slack_ps estimated_setup_slack_ps; do \
+	  for name in $(SYNTH_FIGURES); do \
 	    value=$$(awk -v name=$$name '$$1 == name { print $$2 }' $$summary); \
 	    case "$$value" in \
 	      -*) status=1 ;; \
@@ -48,7 +70,7 @@ $(addprefix synth-,$(SYNTH_SIZES)): synth-%:
 	@mkdir -p $(SYNTH_DIR)/cores$*
 	@rm -f $(SYNTH_DIR)/cores$*/summary.txt $(SYNTH_DIR)/cores$*/units.txt
 	gatesyn tools/synth.tcl top=$(TOP) list=$(RTL_LIST) sdc=$(SYNTH_SDC) \
-	  out=$(SYNTH_DIR)/cores$* param=NumCores=$* threads=$(SYNTH_THREADS) \
+	  out=$(SYNTH_DIR)/cores$* param=$(SYNTH_PARAM)=$* threads=$(SYNTH_THREADS) \
 	  $(addprefix lib=,$(SYNTH_LIBS)) $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \
 	  $(addprefix reset=,$(SYNTH_RESETS)) $(if $(SYNTH_STAGES),stages=$(SYNTH_DIR)/cores$*/stages) \
 	  > $(SYNTH_DIR)/cores$*/report.txt 2> $(SYNTH_DIR)/cores$*/synth.log \
