@@ -39,3 +39,11 @@ override export PLATFORM_TCL = $(PNR_HOME)stage.tcl
 
 # sign-off figures and the netlist for the equivalence check
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)signoff.tcl
+
+# Ports left out of the sign-off count of timed ports. The tile acknowledges
+# and the reset inputs each enter a synchronizer and are untimed in the
+# constraints, and penable_i reaches no register, because the APB port takes
+# the access phase from its own state.
+export SIGNOFF_CLOCK_PORTS   = clk_i pclk_i tck_i
+export SIGNOFF_UNTIMED_PORTS = drain_ack_i* iso_ack_i* occ_ack_i* tile_rst_ack_i* rst_ni tile_ctl_rst_ni \
+  trst_ni penable_i

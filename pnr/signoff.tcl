@@ -45,13 +45,15 @@ puts $signoff "signal_nets $signal_nets"
 puts $signoff "unrouted_nets $unrouted"
 # Every port but the clocks must start or end a timed path at both the
 # maximum and the minimum delay, which it does only with both delays set.
-# The constraints leave the tile acknowledges and the reset inputs untimed,
-# because each enters a synchronizer, and penable_i reaches no register,
-# because the APB port takes the access phase from its own state. Those are
-# counted apart.
-set clock_ports {clk_i pclk_i tck_i}
-set untimed_ports {drain_ack_i* iso_ack_i* occ_ack_i* tile_rst_ack_i* rst_ni tile_ctl_rst_ni trst_ni
-  penable_i}
+# The design's config names the clock ports and the ports that are untimed
+# on purpose, and those are counted apart.
+foreach name {SIGNOFF_CLOCK_PORTS SIGNOFF_UNTIMED_PORTS} {
+  if {![info exists ::env($name)]} {
+    error "signoff.tcl: $name is not set by the design's config"
+  }
+}
+set clock_ports $::env(SIGNOFF_CLOCK_PORTS)
+set untimed_ports $::env(SIGNOFF_UNTIMED_PORTS)
 set ports 0
 set untimed 0
 set no_max 0
