@@ -382,7 +382,9 @@ module cpn_sched_top
   `CPN_ASSERT_KNOWN(ArvalidKnown, arvalid_o, clk_i, rst_n)
   `CPN_ASSERT_KNOWN(MasterSelKnown, m_psel_o, clk_i, rst_n)
   `CPN_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_n)
-  `CPN_ASSERT(InReadyAlways, in_ready_o, clk_i, rst_n)
+  // The reset release is sampled with the ports, so the edge that releases
+  // the logic is not judged by the ready of the cycle before it.
+  `CPN_ASSERT(InReadyAlways, rst_n |-> in_ready_o, clk_i, rst_n)
   `CPN_ASSERT(OutHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o),
               clk_i, rst_n)
 
