@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults for a unit and append them to the mutant table.
 
-Usage: draw.py --unit NAME --test TEST --count N FILE...
+Usage: draw.py --unit NAME --test TEST --count N [--only-class CLASS] FILE...
 The lines are drawn once by shuf with a random source made from the unit name,
-half from control logic and half from the datapath. Existing rows are kept.
+half from control logic and half from the datapath, or all from one class with
+--only-class. Existing rows are kept, and their lines are not drawn again.
 """
 import argparse
 import hashlib
@@ -13,10 +14,13 @@ import sys
 import tempfile
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run import COLUMNS, moved_line  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.py applies to a copy"
-          " of the RTL under build/mutants/, never to rtl/.\n"
+          " of the RTL in the build folder, never to rtl/.\n"
           "id\tunit\tfile\tline\told\tnew\tclass\ttest\n")
 
 OPERATORS = [
@@ -107,6 +111,18 @@ def candidates(path):
             yield number, code.strip(), new, group
 
 
+def current_line(row):
+    """The line an existing row stands on now, which later edits may have moved."""
+    path = ROOT / row["file"]
+    if not path.is_file():
+        return None
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].split("//")[0].strip() == row["old"]:
+        return number
+    return moved_line(row, lines)
+
+
 def random_source(seed, size=1 << 16):
     stream = b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(size // 32))
     handle = tempfile.NamedTemporaryFile(prefix="mutant-seed-", delete=False)
@@ -128,6 +144,8 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--test", required=True)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--only-class", choices=("control", "datapath"),
+                        help="draw every line from this class instead of half from each")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
@@ -138,7 +156,12 @@ def main():
         table.write_text(HEADER)
     existing = [line.split("\t") for line in table.read_text().splitlines()
                 if line and not line.startswith("#") and not line.startswith("id\t")]
+    # a row's line as drawn and as it stands now, after later edits
     taken = {(row[2], row[3]) for row in existing}
+    for row in existing:
+        number = current_line(dict(zip(COLUMNS, row)))
+        if number is not None:
+            taken.add((row[2], str(number)))
     next_id = 1 + max([int(row[0][1:]) for row in existing] or [0])
 
     pool = {}
@@ -152,9 +175,14 @@ def main():
     datapath = [k for k, v in pool.items() if v[4] == "datapath"]
     print(f"{len(control)} control and {len(datapath)} datapath candidate lines")
 
-    want_control = min(len(control), args.count - args.count // 2)
-    want_datapath = min(len(datapath), args.count - want_control)
-    want_control = min(len(control), args.count - want_datapath)
+    if args.only_class == "control":
+        want_control, want_datapath = min(len(control), args.count), 0
+    elif args.only_class == "datapath":
+        want_control, want_datapath = 0, min(len(datapath), args.count)
+    else:
+        want_control = min(len(control), args.count - args.count // 2)
+        want_datapath = min(len(datapath), args.count - want_control)
+        want_control = min(len(control), args.count - want_datapath)
     if want_control + want_datapath < args.count:
         print(f"only {want_control + want_datapath} lines can be drawn")
     source = random_source(f"coreopsis-mutants:{args.unit}")

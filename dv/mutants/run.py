@@ -3,6 +3,8 @@
 
 A mutant is killed only by a failing test: a FAIL line, an assertion or the
 testbench's cycle watchdog. A build error or a wall-clock time-out is no kill.
+A row listed in equivalent.tsv is instead proved equivalent to the unchanged
+unit with EQY, and a proof that fails or ends undecided decides nothing.
 """
 import argparse
 import difflib
@@ -16,11 +18,32 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-from regress import read_rows, run_rows, stop  # noqa: E402
+from regress import BUILD, read_rows, run_rows, stop  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ("id", "unit", "file", "line", "old", "new", "class", "test")
 VERDICT = {"fail": "killed", "assertion": "killed", "pass": "survived"}
+EQUIVALENT = Path(__file__).resolve().parent / "equivalent.tsv"
+PROOF_LIMIT = 1800
+# Registers are left unmatched, so the unit is compared as one sequential
+# circuit from its reset and not register by register.
+PROOF = """[gold]
+read_slang -D SYNTHESIS -I {gold}/rtl/include {gold_files} --top {top}
+prep -top {top}
+
+[gate]
+read_slang -D SYNTHESIS -I {gate}/rtl/include {gate_files} --top {top}
+prep -top {top}
+
+[match {top}]
+gold-nomatch *_q
+gate-nomatch *_q
+
+[strategy sby]
+use sby
+depth {depth}
+engine smtbmc bitwuzla
+"""
 
 
 def read_table(path):
@@ -63,8 +86,9 @@ def moved_line(mutant, lines):
 
 
 def make_copy(mutant):
-    """Copies rtl/ and dv/ to build/mutants/<id>/ and applies the fault there."""
-    copy = ROOT / "build/mutants" / mutant["id"]
+    """Copies rtl/ and dv/ to <build>/mutants/<id>/ and applies the fault there."""
+    # the copies sit in the run's own build folder, so two runs never share one
+    copy = ROOT / BUILD / "mutants" / mutant["id"]
     shutil.rmtree(copy, ignore_errors=True)
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
     for folder in ("rtl", "dv"):
@@ -94,8 +118,45 @@ def test_row(tests, name):
     return row
 
 
-def run_mutant(mutant, tests):
+def read_proofs(path):
+    """Rows proved equivalent: id, top module of the unit, induction depth, files."""
+    proofs = {}
+    if Path(path).is_file():
+        for line in Path(path).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, top, depth, files = line.split("\t")
+                proofs[ident] = {"top": top, "depth": depth, "files": files.split()}
+    return proofs
+
+
+def prove(mutant, proof):
+    """Runs EQY between the unit in rtl/ and in the mutant's copy."""
+    copy, problem = make_copy(mutant)
+    if problem:
+        return problem, ""
+    work = copy / "equiv"
+    work.mkdir(parents=True, exist_ok=True)
+    config = work / f"{mutant['id']}.eqy"
+    config.write_text(PROOF.format(gold=ROOT, gate=copy, top=proof["top"], depth=proof["depth"],
+                                   gold_files=" ".join(str(ROOT / f) for f in proof["files"]),
+                                   gate_files=" ".join(str(copy / f) for f in proof["files"])))
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", str(work / "run"), str(config)], cwd=work,
+                                capture_output=True, text=True, timeout=PROOF_LIMIT)
+    except FileNotFoundError:
+        return "no equivalence checker, no proof", ""
+    except subprocess.TimeoutExpired:
+        return "proof time-out, no proof", ""
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return "equivalent", f"log {os.path.relpath(work / 'eqy.log', ROOT)}"
+    return "not proved, no kill", f"log {os.path.relpath(work / 'eqy.log', ROOT)}"
+
+
+def run_mutant(mutant, tests, proofs):
     """Returns the verdict and what the test printed when it failed."""
+    if mutant["id"] in proofs:
+        return prove(mutant, proofs[mutant["id"]])
     if mutant["test"] not in tests:
         return "no such test in the test list", ""
     copy, problem = make_copy(mutant)
@@ -114,6 +175,7 @@ def main():
     parser.add_argument("--tests", default=str(ROOT / "dv/tests/regress.tsv"))
     parser.add_argument("--units", help="file listing the units whose mutants run")
     parser.add_argument("--known", default=str(ROOT / "doc/known_issues.rst"))
+    parser.add_argument("--equivalent", default=str(EQUIVALENT))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--only", help="run only these rows, ids separated by commas")
     args = parser.parse_args()
@@ -141,17 +203,19 @@ def main():
     if missing:
         print(f"units listed as ready but without mutants: {' '.join(missing)}")
     tests = {row["name"]: row for row in read_rows(args.tests)}
+    proofs = read_proofs(args.equivalent)
 
     # every test must pass on the unchanged RTL, or its kills mean nothing
-    names = sorted({m["test"] for m in mutants if m["test"] in tests})
+    names = sorted({m["test"] for m in mutants if m["test"] in tests and m["id"] not in proofs})
     baseline = run_rows([test_row(tests, n) for n in names], root=ROOT, jobs=args.jobs, report=lambda line: None)
     broken = {n for n, r in baseline.items() if r[0] != "pass"}
     for name in sorted(broken):
         print(f"test {name} fails on the unchanged RTL: {baseline[name][1]}")
 
     with ThreadPoolExecutor(args.jobs) as pool:
-        outcomes = list(pool.map(lambda m: ("test fails unchanged", "") if m["test"] in broken
-                                 else run_mutant(m, tests), mutants))
+        outcomes = list(pool.map(lambda m: ("test fails unchanged", "")
+                                 if m["test"] in broken and m["id"] not in proofs
+                                 else run_mutant(m, tests, proofs), mutants))
     verdicts = [verdict for verdict, _ in outcomes]
 
     print(f"{'id':6}{'unit':10}{'class':10}{'place':40}{'test':38}result")
@@ -161,18 +225,24 @@ def main():
         if seen:
             print(f"      {seen}")
     # A survivor named in the known-issues list waits there for its test and
-    # does not fail the run, and a row whose line is gone leaves the table.
+    # does not fail the run, and a row whose line is gone leaves the table. A
+    # row proved equivalent is listed there too, with its proof.
     known = set(re.findall(r"``(M\d+)``", Path(args.known).read_text()))
     accepted = 0
     for mutant, verdict in zip(mutants, verdicts):
         if verdict == "survived" and mutant["id"] in known:
             print(f"known issue  {mutant['id']} survived, listed in {os.path.relpath(args.known, ROOT)}")
             accepted += 1
+        elif verdict == "equivalent" and mutant["id"] in known:
+            print(f"known issue  {mutant['id']} proved equivalent, listed in {os.path.relpath(args.known, ROOT)}")
+            accepted += 1
         elif verdict == "line gone":
             print(f"line gone    {mutant['id']}: its row leaves the table")
             accepted += 1
     killed = verdicts.count("killed")
-    survived = verdicts.count("survived")
+    # a row proved equivalent survives its test by proof, so it counts as a survivor
+    survived = verdicts.count("survived") + verdicts.count("equivalent")
+    print(f"proved equivalent: {verdicts.count('equivalent')} of the survivors")
     print(f"undecided: {len(verdicts) - killed - survived}")
     print(f"{killed} killed, {survived} survived")
     return 0 if killed + accepted == len(verdicts) and not missing else 1
