@@ -187,6 +187,23 @@ def cmd_lbist(args):
     return 0
 
 
+def cmd_flash_image(args):
+    import flash_image
+
+    command = " ".join(["cpn_pattern.py"] + sys.argv[1:])
+    return flash_image.write_flash(args.set, args.lbist, args.out, command)
+
+
+def cmd_flash_selftest(args):
+    import flash_image
+
+    try:
+        return flash_image.selfcheck(args.seed)
+    except flash_image.SelfCheckError as error:
+        print(f"FAIL flash image self-check: {error}")
+        return 1
+
+
 def cmd_selftest(args):
     import selftest
 
@@ -232,6 +249,16 @@ def main(argv=None):
     lbist_cmd.add_argument("--initial", type=Path, default=None, help="chain state before the run, hexadecimal")
     lbist_cmd.add_argument("--out", type=Path, default=None)
     lbist_cmd.set_defaults(func=cmd_lbist)
+
+    flash_cmd = commands.add_parser("flash-image", help="write the scheduler's flash image, programs and manifest")
+    flash_cmd.add_argument("--set", type=Path, required=True, help="compare-mode pattern set of one tile")
+    flash_cmd.add_argument("--lbist", type=Path, required=True, help="LBIST cases; the first one is used")
+    flash_cmd.add_argument("--out", type=Path, required=True, help="manifest; the .hex files go beside it")
+    flash_cmd.set_defaults(func=cmd_flash_image)
+
+    flash_check = commands.add_parser("flash-selftest", help="check the flash image encoder")
+    flash_check.add_argument("--seed", type=int, default=3)
+    flash_check.set_defaults(func=cmd_flash_selftest)
 
     selftest_cmd = commands.add_parser("selftest", help="cross-check the models")
     selftest_cmd.add_argument("--seed", type=int, default=7)
