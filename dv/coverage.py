@@ -64,17 +64,18 @@ def run(row, out_dir, done):
     record = done.get(regress.run_identity(row))
     if record:
         reason = f"taken from {record['name']} of the regression, log {record['log']}"
-        return "pass", reason, float(record["seconds"]), ROOT / record["data"]
+        return "pass", reason, float(record["seconds"]), ROOT / record["data"], ROOT / record["log"]
     key = regress.build_key(row)
     data = out_dir / "dat" / f"{row['name']}.dat"
     data.unlink(missing_ok=True)
     command = (f"{regress.BUILD / key}/sim +verilator+seed+{row['seed']} +verilator+rand+reset+2"
                f" +verilator+coverage+file+{data} {row['args']}")
-    rc, out, timed_out, seconds = regress.execute(command, ROOT, row["limit"], out_dir / "logs" / f"{row['name']}.log")
+    log = out_dir / "logs" / f"{row['name']}.log"
+    rc, out, timed_out, seconds = regress.execute(command, ROOT, row["limit"], log)
     status, reason = regress.judge(row, rc, out, timed_out)
     if status == "pass" and (not data.is_file() or data.stat().st_size == 0):
         status, reason = "no-coverage", f"no coverage file {data}"
-    return status, reason, seconds, data
+    return status, reason, seconds, data, log
 
 
 def read_points(path):
@@ -122,13 +123,20 @@ def percent(hit, total):
 
 
 def main():
+    global RTL_PREFIX, COVER_FILE
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="?", default=str(ROOT / "dv/tests/coverage.tsv"))
     parser.add_argument("--out", default="build/cov")
     parser.add_argument("--known", default=str(ROOT / "doc/known_issues.rst"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-jobs", type=int, default=None, help="threads of each build, --jobs if not given")
+    parser.add_argument("--rtl", default="rtl/", help="folder of the block's RTL")
+    parser.add_argument("--skip", default="rtl/sched/", help="folder under --rtl that belongs to another block")
+    parser.add_argument("--file-list", default="rtl/cpn.f")
+    parser.add_argument("--cover-file", default=COVER_FILE, help="testbench file of the test plan's cover points")
+    parser.add_argument("--cover-list", help="names of cover points that the benches print as COVER lines")
     args = parser.parse_args()
+    RTL_PREFIX, COVER_FILE = args.rtl, args.cover_file
     signal.signal(signal.SIGTERM, regress.stop)
     signal.signal(signal.SIGINT, regress.stop)
     started = time.monotonic()
@@ -162,7 +170,7 @@ def main():
     with ThreadPoolExecutor(args.jobs) as pool:
         outcome = dict(zip([r["name"] for r in order], pool.map(lambda r: run(r, out_dir, done), order)))
     results = {r["name"]: outcome[r["name"]] for r in rows}
-    for name, (status, reason, seconds, _) in results.items():
+    for name, (status, reason, seconds, _, _) in results.items():
         print(f"{'PASS' if status == 'pass' else 'FAIL'}  {name}  ({seconds:.1f} s)  {reason}".rstrip())
     failed = [n for n, r in results.items() if r[0] != "pass"]
     if failed:
@@ -177,7 +185,8 @@ def main():
     if result.returncode != 0 or not merged.is_file():
         fail(f"merge failed: {result.stderr.strip()}")
     points = read_points(merged)
-    rtl_points = {k: v for k, v in points.items() if field(k, "f").startswith(RTL_PREFIX)}
+    rtl_points = {k: v for k, v in points.items() if field(k, "f").startswith(RTL_PREFIX)
+                  and not (args.skip and field(k, "f").startswith(args.skip))}
     if not rtl_points:
         fail(f"no point of {RTL_PREFIX} in {merged}")
     rtl_data = out_dir / "rtl.dat"
@@ -200,12 +209,14 @@ def main():
     if own != totals:
         fail(f"per-file sums {own} differ from verilator_coverage's totals {totals}")
 
-    listed = [line.strip() for line in (ROOT / "rtl/cpn.f").read_text().splitlines()
-              if line.strip().endswith(".sv") and not line.strip().endswith("_pkg.sv")]
+    listed = [line.strip() for line in (ROOT / args.file_list).read_text().splitlines()
+              if line.strip().endswith(".sv") and not line.strip().endswith("_pkg.sv")
+              and line.strip().startswith(RTL_PREFIX)]
     unmeasured = [f for f in listed if f not in files]
     order = sorted(files, key=lambda f: (files[f]["line"][0] + files[f]["branch"][0]) /
                    max(1, files[f]["line"][1] + files[f]["branch"][1]))
-    report = ["RTL line and branch coverage (files under rtl/ only, testbench files excluded)",
+    report = [f"RTL line and branch coverage (files under {RTL_PREFIX} only"
+              f"{', without ' + args.skip if args.skip else ''}, testbench files excluded)",
               f"tests: {len(rows)} from {args.tests}, benches: {' '.join(groups)}",
               f"exclusions: {len(regions)} coverage_off regions in rtl/, each with its reason", "",
               f"{'file':40s} {'lines':>23s} {'branches':>23s}"]
@@ -218,23 +229,37 @@ def main():
                f"{branch[0]:6d} / {branch[1]:<5d} {percent(*branch)}",
                f"cover properties in the RTL hit: {user[0]} of {user[1]}"]
     if unmeasured:
-        report.append(f"modules of rtl/cpn.f without any point: {' '.join(unmeasured)}")
+        report.append(f"modules of {args.file_list} without any point: {' '.join(unmeasured)}")
     report += ["", "ten least covered files:"] + [f"  {name}" for name in order[:10]]
 
     # cover points of the test plan and of the RTL, by name
     known = set(KNOWN_ITEM.findall(Path(args.known).read_text())) if Path(args.known).is_file() else set()
     covers = {}
-    for key, count in points.items():
-        source, kind = field(key, "f"), field(key, "t")
-        if source == COVER_FILE and kind == "covergroup":
-            name = field(key, "h")
-        elif kind == "user" and (source == COVER_FILE or source.startswith(RTL_PREFIX)):
-            name = field(key, "o")
-        else:
-            continue
-        covers[name] = covers.get(name, 0) + count
-    if not any(field(k, "f") == COVER_FILE for k in points):
-        fail(f"no cover point of {COVER_FILE} in {merged}")
+    if args.cover_list:
+        # points that the benches count themselves and print as "COVER <name> <hits>"
+        for entry in (ROOT / args.cover_list).read_text().splitlines():
+            if entry.strip() and not entry.startswith("#"):
+                covers[entry.strip()] = 0
+        for status, reason, seconds, data, log in results.values():
+            text = Path(log).read_text(errors="replace") if Path(log).is_file() else None
+            if text is None:
+                fail(f"no log {log} to read cover points from")
+            for match in re.finditer(r"^COVER (\S+) (\d+)$", text, re.M):
+                if match.group(1) in covers:
+                    covers[match.group(1)] += int(match.group(2))
+    else:
+        for key, count in points.items():
+            source, kind = field(key, "f"), field(key, "t")
+            if source == COVER_FILE and kind == "covergroup":
+                name = field(key, "h")
+            elif kind == "user" and (source == COVER_FILE or (source.startswith(RTL_PREFIX) and
+                                                              not (args.skip and source.startswith(args.skip)))):
+                name = field(key, "o")
+            else:
+                continue
+            covers[name] = covers.get(name, 0) + count
+        if not any(field(k, "f") == COVER_FILE for k in points):
+            fail(f"no cover point of {COVER_FILE} in {merged}")
     report += ["", f"{'cover point':56s} hits"]
     for name in sorted(covers):
         report.append(f"{name:56s} {covers[name]}")
