@@ -122,3 +122,74 @@ The architecture was reviewed before design work by working concrete cases throu
      - Serious
      - A CONFIG packet that is not committed, and the SYNC that ends a search, are a loss of their source (the epoch's top bit). The ingress marks them in stream order (``cfg_ok`` clear, ``resync`` on the SYNC), and every node and the tracker drop that source's pending set and retire its active set. A retired set matches no DATA header, keeps its tiles isolated and its slices' state, and is replaced by the next applied set. ``ERR`` bit 11 and ``EPOCH`` bit 5 show it.
      - ``epoch_lost_replacement``, ``epoch_active_config``, ``epoch_lost_wraps_active``, ``epoch_header_sync``, ``epoch_launch_loss``, ``epoch_launch_race_loss``, ``epoch_dropped_join``, ``random_layouts`` with ``+inject``, node ``lost_replacement``, ``active_config``, ``lost_wraps``, ``header_sync`` and ``launch_loss``, and the model variants ``pending_kept_on_loss`` and ``active_kept_on_loss``
+
+Field test scheduler
+--------------------
+
+The plan of the field test scheduler was reviewed the same way, with the
+requirements and the network's plan beside it. The budgets were recomputed
+and hold: with 32-bit flash data, 32 cycles of read latency need three
+16-beat bursts in flight, and the design allows four. Every finding below is
+fixed in the design. Tests named ``sched_integ_*`` run the scheduler with
+``cpn_top`` at 4 tiles, the others run the scheduler alone against its
+reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 36 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A header error inside the network's ingress in mid-run makes the
+       ingress discard to the next SYNC, so the cleanup CONFIG and empty DATA
+       of a run that ends in error are discarded too. The tile stays granted
+       in mid-pattern, the next run joins it with the same mode, the core
+       keeps its old word count, and every stimulus bit lands one position
+       off, so a healthy tile reads FAIL.
+     - Serious
+     - Every run starts with a SYNC word, a CONFIG packet with no records and
+       an empty DATA packet, and every run that ends in error ends with the
+       same sequence, SYNC first.
+     - ``sched_integ_t1_header_c4``, ``sched_integ_a32_t1_header_c4``,
+       ``sched_integ_t1_boundary_c4``
+   * - T2
+     - A tile picked while idle starts inference before its drain ends. The
+       network refuses it and sets the fail flag, and a check of the fail
+       flag reads FAIL although no test ran. In the next period the sticky
+       refusal bit fails a healthy run.
+     - Moderate
+     - ``CHECK`` and ``POLL`` name their verdict (FAIL or NOT RUN). Programs
+       clear the sticky status bits at the start of a run and check refusal
+       and timeouts with NOT RUN before the fail flag.
+     - ``sched_integ_no_drain_c4``, ``sched_integ_refusal_c4``
+   * - T3
+     - The test passes, the program waits for the permit to fall and reads
+       the timeout bits at once, and the tile-reset acknowledge never comes.
+       ``RESTORE_TIMEOUT`` rises a thousand cycles after the PASS.
+     - Moderate
+     - The network's core status shows the tile controller's phase (idle, in
+       a test, restoring), and programs poll for idle before they check.
+     - ``sched_integ_t3_reset_ack_c4``, and the network's
+       ``restore_phase_poll``
+   * - T4
+     - A 2.5 ms LBIST program with a grace of five ticks. The countdown
+       reloaded only at the end of the run, so the tile stayed due and was
+       flagged overdue while it was being tested.
+     - Moderate
+     - Picking a tile clears its due flag, stops its grace count and reloads
+       its countdown.
+     - ``sched_t4_c4``, ``sched_t4_c16``, ``sched_overdue_own_run_c4``
+   * - T5
+     - A two-tile image in one tile's program drains and scans a second tile
+       that is running inference, or a single-tile image for another tile
+       gives a false PASS.
+     - Moderate
+     - A run tests one tile. Every record that a run sends names it, by the
+       ``RETARGET`` flag or by a check that turns any other node number into
+       a format error, and a CONFIG with more than one record is a format
+       error.
+     - ``sched_t5_c4``, ``sched_t5_c16``

@@ -28,6 +28,18 @@ the interrupt status. It sends ``run_now_set_o``, ``hold_clear_o``,
 as pulses, one cycle after the write is performed. ``result_valid_i`` is a
 pulse with the ``run_result_t`` of a finished run.
 
+An access is decoded and performed in its first access cycle. The read data
+of that cycle, ``pready_o`` and ``pslverr_o`` are registered, so the read
+multiplexer over the tile windows and the global registers has a cycle of
+its own, and ``pready_o`` is high in the second access cycle. Read-write
+registers take the written value at the end of the first access cycle. The
+bits that set or clear flags act through the pulses, and the flags kept in
+this unit (``IRQ_STATUS``, the counters and the log) are cleared in the
+cycle of the pulse as well, so a clearing write meets a setting event in the
+same cycle wherever the flag is kept. In that cycle the event wins. The log
+keeps a fill count of 0 to 4, and an entry at or above the fill count reads
+zero.
+
 Scheduler (``cpn_sched_pick``)
 ------------------------------
 
@@ -41,6 +53,34 @@ takes effect in the cycle where both are high. A ``result_valid_i`` with
 ERROR sets the tile's hold-off bit, and with ``ERR_APB_TIMEOUT`` also
 ``stopped_o``. ``overdue_event_o`` is a pulse when one or more tiles became
 overdue.
+
+The prescaler counts down from ``PRESCALE`` and loads the register again
+at each tick, so a new value takes effect at the next tick. After reset the
+count starts at the reset value of ``PRESCALE``. ``tick_o`` is a register.
+
+Each tile's countdown is loaded with ``PERIOD`` when ``TILE_CTRL.ENABLE``
+changes from 0 to 1, and at its pick while ``ENABLE`` is set. It is decremented at each counting
+tick, and at the first counting tick after it reached zero the tile becomes
+due, so a due interval is ``PERIOD`` + 1 ticks. The grace count starts at
+zero with the due flag and is incremented at each later counting tick. The
+tile becomes overdue at the counting tick where the count is already equal
+to or above ``GRACE``, so with ``GRACE`` at 0 it becomes overdue at the
+first tick after the one that made it due. The count then stops until the
+due interval ends at the pick or at a change of ``ENABLE``.
+
+The pick is a rotating priority select over the eligible tiles of one
+class, run-now requests before due tiles, starting after the last tile
+picked, which is kept as a mask of the tiles above it. It is loaded into
+the pick register only while ``pick_ready_i`` is high, ``pick_valid_o`` is
+low and ``STATUS.STOPPED`` is clear, and it is taken in the next cycle. A
+new pick is not made in the cycle of a take, because the flags of the
+picked tile are cleared only at its end. A run-now write in the cycle of
+the take of the same tile leaves the request pending.
+
+``OVERDUE_CNT`` adds the number of tiles that became overdue at one tick.
+The events are registered and counted in the next stage, so the counter
+follows the ``OVERDUE`` bits by two cycles. The counter saturates at
+``0xFFFF``.
 
 Command unit (``cpn_sched_cmd``)
 --------------------------------
