@@ -332,7 +332,9 @@ bits 2:0 of the ``EPOCH`` value read. The run's skip set holds ``A`` when bit
 (pending valid) is set and bit 11 is clear. Each epoch is allocated as the
 next epoch, advanced past any value in the skip set, and the next epoch is
 then the allocated one plus 1, modulo 8. The reset sequence, every stored
-CONFIG and the error sequence each allocate one epoch.
+CONFIG whose header is sent and the error sequence each allocate one epoch.
+When the ``EPOCH`` read fails, the error sequence takes its epoch as if the
+value read were zero.
 
 The rewriter keeps a map of two entries from stored to allocated epoch. It
 is empty at run start. Every stored CONFIG enters its stored epoch and its
@@ -353,7 +355,8 @@ A header word is checked in this order:
 #. A DATA header whose epoch is not in the map is a format error.
 
 A header that fails one of these is not sent. Otherwise the epoch is
-replaced, the check code is recomputed, and the header is sent.
+replaced, the check code is recomputed, and the header is sent. Reserved
+header bits are sent as stored.
 
 The CONFIG global word is sent unchanged. With the command's ``RETARGET``
 flag a record's node field (bits 31:27) is replaced by the run's tile
@@ -401,9 +404,11 @@ A ``STREAM`` command and the reset sequence end their wait as follows:
      - Outcome
    * - a bad check code, a bad CRC or a framing error was seen since the
        command began
-     - error ``RETURN_CRC``, as soon as the wait begins or the fault is seen
+     - error ``RETURN_CRC``, when the wait begins, or at once when the fault
+       is seen during the wait
    * - more packets of one kind returned than sent since the run began
-     - error ``RETURN_EXTRA``, at once
+     - error ``RETURN_EXTRA``, when the wait begins, or at once during the
+       wait
    * - every count equal
      - the wait ends and the run goes on
    * - ``RETURN_TIMEOUT`` cycles with no returned word while waiting, and a
@@ -446,7 +451,8 @@ tile picked counts as ``NumTiles - 1``.
 Picking a tile clears its run-now request and its due flag, stops its grace
 count, and reloads its countdown with ``PERIOD`` when its ``ENABLE`` is set,
 so the next interval runs from the start of this run whatever its verdict or
-length. A tile therefore never becomes overdue during its own run.
+length. A tile therefore does not become overdue during its own run unless
+the run lasts longer than ``PERIOD + GRACE + 2`` ticks.
 
 A run that ends with ERROR holds its tile off until software clears the
 tile's ``HOLD`` bit, so a broken image does not loop. Clearing ``CTRL.ENABLE``
@@ -577,6 +583,9 @@ Registers
 The register port is an APB3 slave with addresses of 12 bits. Every register
 is 32 bits wide, and accesses are whole words. Every access takes one wait
 state: ``pready_o`` is high in the second cycle of the access phase. An
+access that meets the end of a reset (it starts in the first two cycles
+after ``rst_ni`` rises) is answered once the logic has left reset and can
+take more cycles. An
 unmapped address (any address not listed below, an unaligned address, and a
 tile window at or above ``NumTiles``) ends with ``pslverr_o`` and is not
 performed. Read data is zero on writes and errors. Writes to read-only
@@ -792,7 +801,7 @@ after the last enabled bit is cleared or disabled.
      - cycles a ``POLL`` may take
    * - ``APB_TIMEOUT``
      - 15:0
-     - access cycles an APB access may wait for ``m_pready_i``
+     - access cycles an APB access may wait for ``m_pready_i`` (0 acts as 1)
 
 .. list-table:: Tile masks
    :header-rows: 1
