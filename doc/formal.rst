@@ -631,3 +631,267 @@ had a wait of its own, with a request left in Idle while the acknowledges
 toggle in turn. The tile controller proof also found that the sequencer raised
 its capture request while an abort in the last settle cycle sent it to its
 error state. The sequencer now raises it only as it enters the capture state.
+
+Field test scheduler
+--------------------
+
+Three units of the field test scheduler are proved at small sizes: the read
+DMA, the rewriter and the pick. Each harness in ``formal/`` instantiates the
+unchanged unit, drives its inputs freely within the rules stated below and
+states the properties as immediate assertions. The units' own immediate
+checks, which their RTL compiles under ``FORMAL``, are removed from these
+proofs by ``chformal`` in the ``.sby`` script, and their concurrent forms run
+in simulation.
+
+The same properties are written as concurrent assertions in
+``dv/sched_sva/``, one checker module per unit, bound into every instance of
+the unit. The bind files are in the file lists of the DMA benches
+(``dv/sched_dma/sched_dma.f``), the rewriter bench
+(``dv/sched_rewrite/sched_rewrite.f``) and the scheduler bench
+(``dv/sched/sched.f``, for the pick), so every row of those benches runs them
+in the simulator and in Verilator. The checkers compare against the traffic
+the bench actually made, so they need no assumption.
+
+.. list-table:: Scheduler proofs
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Properties
+     - Depth
+     - Assumed
+     - Time
+   * - ``cpn_sched_dma_axi32``, ``cpn_sched_dma_axi64``
+     - read DMA, ``AxiDataW`` 32 and 64
+     - ``rready_o``, at most four bursts, ``arlen``, no 4 KB crossing,
+       address channel rules
+     - full, k-induction run at depth 12
+     - slave of the DMA section, aborts free, requests of any length
+     - 2.8 s and 2.8 s
+   * - ``cpn_sched_dma_order32``, ``cpn_sched_dma_order64``
+     - read DMA, ``AxiDataW`` 32 and 64
+     - the bursts cover each request in address order, every word once and
+       in order with the response of its beat, ``last``
+     - bounded, 13 and 12
+     - as above, no abort, requests of at most 24 and 40 words
+     - 27.0 s and 37.5 s
+   * - ``cpn_sched_dma_reach_axi``, ``cpn_sched_dma_reach_order``
+     - read DMA, ``AxiDataW`` 32
+     - covers: four bursts outstanding at the slave, a burst that ends at a
+       page boundary, a tracked word with its response, a last word with
+       another request pending
+     - covers by 20 and 13
+     - as the ``axi32`` and ``order32`` proofs
+     - 1.5 s and 6.0 s
+   * - ``cpn_sched_rewrite_stall``
+     - rewriter
+     - output equals input except the rewritten fields, filler, a failing
+       stored CRC leaves bad
+     - bounded, 12
+     - images of the Rewriter section, handshakes and abort free
+     - 13.3 s
+   * - ``cpn_sched_rewrite_flow``
+     - rewriter
+     - as above
+     - bounded, 15
+     - as above, input always valid, output always ready, no abort
+     - 47.8 s
+   * - ``cpn_sched_rewrite_reach``
+     - rewriter
+     - covers: a tracked payload word and header, a good and a failing CRC
+       word, a zero filler word
+     - covers by 15
+     - as the ``flow`` proof
+     - 10.3 s
+   * - ``cpn_sched_pick_tiles2`` to ``cpn_sched_pick_tiles4``
+     - pick, ``NumTiles`` 2, 3 and 4
+     - one eligible tile a grant, pick rules, progress within
+       ``N (N - 1) + 1`` ready cycles
+     - full
+     - result tiles below ``NumTiles``
+     - 2.0 s, 2.1 s and 6.3 s
+
+The times come from one run of these proofs, two at a time, on the shared
+machine under a load average of about 30 on 8 cores.
+
+Read DMA
+~~~~~~~~
+
+The harness is the AXI slave. It takes any address, returns the bursts in
+the order taken, with any latency and any gaps (``rvalid_i`` is free while a
+burst is outstanding) and raises ``rlast_i`` on the last beat of each burst.
+``arready_i``, ``word_ready_i``, the requests and, in the ``axi`` tasks,
+``abort_i`` are free. A request does not wrap past the top of the address
+space.
+
+The rule for ``rready_o`` is exact: it equals ``rst_ni`` in every cycle, so it
+is high in every cycle out of reset, including aborts and a full FIFO, and
+low only in reset. The DMA's own ``RreadyHigh`` states the same.
+
+Order is proved in two halves. The address channel must ask for exactly the
+beats of each request: the first burst starts at the beat-aligned request
+address, each burst starts where the one before ended, and no burst asks for
+more beats than remain. The slave returns bursts in order, so beat ``n`` of a
+request holds the words ``n`` beats past its aligned start. The slave returns
+a key as the word at a free, constant place of the beat stream and zero
+elsewhere, inverts the key on every other request, and gives the beat that
+holds the place a free response. The word handed out at place ``j`` of its
+request, counted from the beat-aligned start, must carry the key exactly when
+``j`` is that place. As the place is free, every word leaves once, in address
+order, with the response of its own beat. Up to three requests can have words
+still to leave, because the DMA takes a new request once the last word of the
+one before has entered its output buffer.
+
+.. list-table:: Read DMA properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ready
+     - ``rready_o`` equals ``rst_ni``
+   * - outstanding
+     - bursts taken by the slave and not finished are at most four
+   * - burst shape
+     - ``arlen_o`` at most 15, the burst inside one 4 KB page, ``araddr_o``
+       aligned to the beat, ``arsize_o`` the beat size, INCR
+   * - address held
+     - a burst not taken is offered again unchanged
+   * - bursts cover the request
+     - each burst starts where the last ended, from the request's aligned
+       start, and never asks for more beats than remain
+   * - words
+     - a word is offered only inside a request, carries the key exactly at
+       the tracked place, with the response of its beat, and ``last`` exactly
+       on the final word
+   * - word held
+     - a word not taken stays offered and unchanged, unless an abort comes
+
+The ``axi`` tasks are proved by k-induction. Helper assertions tie the
+harness to the unit's burst registers: the unit's count of outstanding bursts
+is at most four and equals the bursts the slave holds plus a burst waiting in
+the address register, the waiting and the pending burst each have a length of
+1 to 16 beats and end within their 16-beat block, a pending burst with more
+to follow ends at the block's end, and the request and beat counts in the
+setup steps are not zero. The proof runs at depth 12 so that its base case
+reaches four bursts outstanding, which takes 9 steps.
+
+The ``order`` tasks reach the first words of a request within their depth,
+and the ``reach_order`` covers show a tracked word with its response and a
+last word with another request waiting. Four bursts outstanding needs a
+request of more than 49 beats, so it is reached only in the ``axi`` tasks.
+
+Rewriter
+~~~~~~~~
+
+The operation is a ``STREAM`` of at most 10 words, with ``RETARGET``, the run's
+tile and its ``EPOCH`` value free. Every word comes with an OKAY response. The
+image words are built from a few free fields, which keeps the check codes and
+CRCs small enough for the solver:
+
+- a header is a SYNC word, or a CONFIG header with the source bit clear, a
+  free epoch, 0 or 1 record and zero reserved bits, or a DATA header with the
+  stored epoch of the run's last CONFIG, frames of 1 or 2 words and 0 to 2
+  frames, each with a correct check code,
+- a global, record or payload word holds a fixed pattern with bits 27 and 0
+  free (bit 27 is in a record's node field),
+- a CRC word is free in all bits.
+
+The errors left possible are a record for another tile without
+``RETARGET``, a stored CONFIG CRC or frame CRC that fails, an image that ends
+inside a packet and, in the ``stall`` task, an abort. Because the headers are
+valid, no word is dropped, and output word ``j`` of an operation stands for
+image word ``j`` until the first failing word. The harness frames both streams
+from their own headers, with the network's CRC step (``cpn_crc32``), since
+the checks are about which CRC is sent and not about the polynomial. A free,
+constant index picks the tracked image word.
+
+.. list-table:: Rewriter properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - kind
+     - the tracked word leaves as the same kind of word
+   * - unchanged words
+     - a SYNC word, global word, payload word and stored frame CRC leave
+       unchanged
+   * - header
+     - a header leaves unchanged except the epoch (bits 28 to 25, bit 28
+       clear) and the check code, which is the check of the bits sent
+   * - record
+     - a record leaves unchanged except the node field, which is the run's
+       tile under ``RETARGET``
+   * - filler
+     - from the first failing word on, and for every word the image does not
+       have, a word is zero and never a header or SYNC word, except a failing
+       frame CRC, which leaves unchanged
+   * - CRC
+     - a CRC word leaves good exactly when it stands for a stored CRC that
+       matched and no earlier word failed, so a failing stored CONFIG CRC or
+       frame CRC always leaves bad. A filler CRC is the inverse of the good
+       CRC of the words as sent
+
+At depth 12 the ``stall`` task reaches the CONFIG CRC but not the first frame
+CRC, which needs six image words. The ``flow`` task, which takes a word and
+sends one every cycle, reaches the first frame CRC at depth 15.
+
+Pick
+~~~~
+
+Every input is free, with result tiles below ``NumTiles``. The harness keeps
+its own two-stage copy of the idle synchronizer and judges each pick by the
+unit's flags of the cycle before it. A tile is eligible when it is idle, not
+held off, and has a run-now request or is due with ``CTRL.ENABLE`` set.
+
+.. list-table:: Pick properties
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - one tile
+     - the grant has at most one bit set, and only for an eligible tile,
+       a run-now tile when there is one
+   * - pick rules
+     - a pick appears only after a cycle with ``pick_ready_i`` high and
+       ``STATUS.STOPPED`` clear, for a tile eligible in that cycle, of the
+       run-now class when that class had one, below ``NumTiles``, and is held
+       until taken
+   * - progress
+     - a tile that stays due, idle, enabled (``TILE_CTRL.ENABLE`` and
+       ``CTRL.ENABLE``), not held off, with ``STATUS.STOPPED`` clear and no
+       run-now write, is taken within ``N (N - 1) + 1`` cycles with
+       ``pick_ready_i`` high, where ``N`` is ``NumTiles``
+
+The bound is 3, 7 and 13 ready cycles at 2, 3 and 4 tiles, and it is tight:
+each proof fails with a bound one lower. It grows with ``N`` squared because a
+run-now pick of another tile moves the rotation start, so the tiles above that
+tile can be picked again before the waiting one. Cycles with
+``pick_ready_i`` low do not count, so the bound holds however long the command
+unit runs a test.
+
+Not proved
+~~~~~~~~~~
+
+- The DMA's words across an abort, and its words beyond the depths above; the
+  simulation checks ``DmaWordInOrder`` and ``DmaWordLast`` check both in the
+  DMA benches. That every word of a request is handed out in the end.
+- The DMA's and the rewriter's own immediate checks, among them the DMA's
+  FIFO room (no overflow, room and level within the FIFO depth), which are
+  removed from these proofs. With the FIFO room in the ``axi`` tasks, bounded
+  runs slowed down past step 15 and induction with room helpers did not
+  finish within two minutes.
+- The rewriter's reset sequence, error responses, header faults (a dropped
+  header), the epoch values written and the sent counts, and images longer
+  than the depths reach. The simulation check covers error responses and
+  header faults.
+- The pick at more than 4 tiles, where the bound is not proved; the
+  simulation check uses the same formula. The prescaler, due and overdue
+  timing and ``OVERDUE_CNT``.
+
+Each proof was shown to fail on a copy of its unit with one planted fault (a
+deliberate test bug, applied to a copy only): a fifth burst let through
+(``axi32``, found by the base case at step 9), the halves of a 64-bit beat
+swapped (``order64``), a record's bit 0 cleared (``flow``), a failing frame CRC
+sent as a good one (``flow``; the ``stall`` task does not reach a frame CRC)
+and a held-off tile left eligible (``tiles3``). The bound of the pick was
+also lowered by one at each size, and each of those proofs fails.
