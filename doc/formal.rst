@@ -1,10 +1,13 @@
 Formal proofs
 =============
 
-Eight blocks are proved with SymbiYosys, most at small sizes: the flop FIFO and the
-skid buffer placed at every stage boundary, the owner arbiter of a core slice,
-the four-phase handshake, the tile controller with its sequencer, the ingress gearbox, the
-egress lanes and the network node. Each proof reads the unchanged RTL and a
+Eight blocks of the network and three units of the field test scheduler are
+proved with SymbiYosys, most at small sizes. In the network these are the flop
+FIFO and the skid buffer placed at every stage boundary, the owner arbiter of a
+core slice, the four-phase handshake, the tile controller with its sequencer,
+the ingress gearbox, the egress lanes and the network node. In the scheduler
+they are the read DMA, the rewriter and the pick (see Field test scheduler
+below). Each proof reads the unchanged RTL and a
 harness module in ``formal/`` that instantiates the block, drives every input
 freely, constrains only what the environment must obey and states the
 properties. The block's own concurrent assertions are left out of the proofs
