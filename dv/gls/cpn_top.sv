@@ -3,7 +3,12 @@
 module cpn_top
   import cpn_pkg::*;
 #(
-  parameter int unsigned NumCores = 2
+  parameter int unsigned NumCores     = 2,
+  parameter int unsigned TimeoutScale = DefaultTimeoutScale,
+  parameter int unsigned DrainTimeout = DefaultDrainTimeout,
+  parameter int unsigned IsoTimeout   = DefaultIsoTimeout,
+  parameter int unsigned ResetTimeout = DefaultResetTimeout,
+  parameter int unsigned OccTimeout   = DefaultOccTimeout
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
@@ -47,6 +52,11 @@ module cpn_top
   initial begin
     if (NumCores != 2) begin
       $fatal(1, "the netlist was synthesized at NumCores = 2, not %0d", NumCores);
+    end
+    if (TimeoutScale != DefaultTimeoutScale || DrainTimeout != DefaultDrainTimeout ||
+        IsoTimeout != DefaultIsoTimeout || ResetTimeout != DefaultResetTimeout ||
+        OccTimeout != DefaultOccTimeout) begin
+      $fatal(1, "the netlist was synthesized with the default timeout parameters");
     end
   end
 
