@@ -1428,15 +1428,26 @@ Mutants
 -------
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is
-listed in ``dv/mutants/units_ready.txt`` to a copy of ``rtl/`` and ``dv/``
-under ``build/mutants/``, and runs the row's test on that copy in the
-simulator. Every named test must first pass on the unchanged design. A row
-is killed only when its test prints a FAIL line, including the cycle
-watchdog's, or an assertion fails. A build error, a crash or the wall-clock
-limit of the test list is no kill. ``MUTANT_ARGS="--only M006"`` runs one row
-(ids separated by commas run several). Each row names the shortest test that
-was seen to kill it, a node, sequencer or APB bench test where one does, otherwise a
-2-core top-level test.
+listed in ``dv/mutants/units_ready.txt`` to a copy of ``rtl/``, ``dv/`` and
+``formal/`` under ``mutants/`` of the run's build folder (``CPN_BUILD``), so
+two runs with their own build folders never share a copy, and runs the row's
+test on that copy in the simulator. Every named test must first pass on the
+unchanged design. A row is killed only when its test prints a FAIL line,
+including the cycle watchdog's, or an assertion fails. A build error, a crash
+or the wall-clock limit of the test list is no kill.
+``MUTANT_ARGS="--only M006"`` runs one row (ids separated by commas run
+several). Each row names the shortest test that was seen to kill it, a unit
+bench test where one does, otherwise a 2-core top-level test or a 4-tile test
+of the scheduler.
+
+A row listed in ``dv/mutants/equivalent.tsv`` is not run against its test.
+EQY compares instead the unit of the row in ``rtl/`` with the one in the copy,
+with only the ports matched and all of them in one partition, so the unit is
+compared as one sequential circuit from reset with the engine the file names.
+Where the unit's consumer reads a port only with its valid, the file names a
+wrapper from ``dv/mutants/equiv/`` that shows the port only in those cycles.
+A proof that fails, ends undecided or passes its limit of 1,800 s decides
+nothing, and the row stays open.
 
 .. list-table:: Mutant results, ``make mutants``, the simulator
    :header-rows: 1
@@ -1567,6 +1578,166 @@ was seen to kill it, a node, sequencer or APB bench test where one does, otherwi
      - ``apb_registers_p20000``
      - killed, the arbiter's check ``ArbApbAnsweredOnce`` (an APB answer
        while the port is not busy)
+   * - ``M032``
+     - node
+     - ``node_stale_config``
+     - killed, an event pulse the model does not expect
+   * - ``M033``
+     - node
+     - ``node_random``
+     - survived, open (see Known issues)
+   * - ``M034``
+     - core
+     - ``top_lbist_signature_c2``
+     - killed, wrong ``CORE_STATUS`` after an LBIST run
+   * - ``M035``
+     - core
+     - ``seq_random``
+     - killed, wrong response word
+   * - ``M036``
+     - ingress
+     - ``top_smoke_c2``
+     - survived, waived (see Known issues)
+   * - ``M037``
+     - ingress
+     - ``top_smoke_c2``
+     - killed, wrong egress word
+   * - ``M038``
+     - launch
+     - ``top_launch_basic_c2``
+     - killed, an egress word the model does not expect
+   * - ``M039``
+     - lbist
+     - ``top_lbist_final_drop_c2``
+     - killed, wrong ``CORE_STATUS`` after a dropped run
+   * - ``M040``
+     - regs
+     - ``apb_bus_reset_access_p2900``
+     - killed, wrong read data in a bus reset
+   * - ``M041``
+     - tile
+     - ``top_join_slow_drain_c2``
+     - survived, open (see Known issues)
+   * - ``M042``
+     - regs_s
+     - ``sched_registers_c4``
+     - killed, no PSLVERR at an unmapped address
+   * - ``M043``
+     - regs_s
+     - ``sched_verdicts_c4``
+     - killed, wrong ``PASS_CNT``
+   * - ``M044``
+     - regs_s
+     - ``sched_smoke_c4``
+     - killed, PSLVERR at a mapped register
+   * - ``M045``
+     - regs_s
+     - ``sched_verdicts_c4``
+     - killed, wrong ``LOG_COUNT``
+   * - ``M046``
+     - pick
+     - ``sched_apb_timeout_c4``
+     - killed, wrong ``STATUS`` after an APB timeout
+   * - ``M047``
+     - pick
+     - ``sched_overdue_c4``
+     - survived, open (see Known issues)
+   * - ``M048``
+     - pick
+     - ``sched_overdue_c4``
+     - killed, wrong ``DUE``
+   * - ``M049``
+     - cmd
+     - ``sched_abort_c4``
+     - killed, ``RESULT`` ABORT where FLASH_DATA is expected
+   * - ``M050``
+     - cmd
+     - ``sched_smoke_c4``
+     - killed, cycle watchdog
+   * - ``M051``
+     - cmd
+     - ``sched_abort_c4``
+     - killed, ``RESULT`` ABORT where FLASH_DATA is expected
+   * - ``M052``
+     - cmd
+     - ``sched_smoke_c4``
+     - killed, stream or network accesses differ from the model
+   * - ``M053``
+     - cmd
+     - ``sched_apb_timeout_c4``
+     - killed, wrong ``RESULT`` after an APB timeout
+   * - ``M054``
+     - cmd
+     - ``sched_smoke_c4``
+     - survived, open (see Known issues)
+   * - ``M055``
+     - cmd
+     - ``sched_return_errors_c4``
+     - killed, wrong ``RESULT`` after a return fault
+   * - ``M056``
+     - dma
+     - ``sched_dma_resets_w32``
+     - killed, wrong word data after a reset
+   * - ``M057``
+     - dma
+     - ``sched_dma_random_w64``
+     - killed, cycle watchdog
+   * - ``M058``
+     - dma
+     - ``sched_dma_random_w32``
+     - killed, cycle watchdog
+   * - ``M059``
+     - dma
+     - ``sched_dma_random_w64``
+     - survived, open (see Known issues)
+   * - ``M060``
+     - rewrite
+     - ``sched_rewrite_basic``
+     - killed, the rewriter's check ``OutHeaderCode``
+   * - ``M061``
+     - rewrite
+     - ``sched_rewrite_basic``
+     - killed, the rewriter's check ``SentConfig``
+   * - ``M062``
+     - rewrite
+     - ``sched_rewrite_abort``
+     - killed, the rewriter's check ``FillerCrcBad``
+   * - ``M063``
+     - rewrite
+     - ``sched_rewrite_axi``
+     - killed, too few words sent
+   * - ``M064``
+     - rewrite
+     - ``sched_rewrite_basic``
+     - killed, too few words sent
+   * - ``M065``
+     - rewrite
+     - ``sched_rewrite_resets``
+     - killed, cycle watchdog
+   * - ``M066``
+     - rewrite
+     - ``sched_rewrite_resets``
+     - killed, wrong word of the reset sequence
+   * - ``M067``
+     - return
+     - ``sched_return_outcomes``
+     - survived, open (see Known issues)
+   * - ``M068``
+     - return
+     - ``sched_return_outcomes``
+     - killed, RETURN_MISSING after a clean reset sequence
+   * - ``M069``
+     - return
+     - ``sched_return_outcomes``
+     - killed, RETURN_CRC after a clean reset sequence
+   * - ``M070``
+     - return
+     - ``sched_return_outcomes``
+     - killed, RETURN_CRC after a clean reset sequence
+   * - ``M071``
+     - apb
+     - EQY at ``cpn_sched_apb_answer``
+     - proved equivalent (see Known issues)
 
 Every kill above is a FAIL line of the test, of the bench's own checks or of
 an assertion of the RTL. Five
@@ -1596,6 +1767,47 @@ No equivalence proof was made for ``M029``. An EQY run at its own unit
 shows the reset value at ``append_o``. The launch unit that reads the flag
 only in a launch lies in another branch of the hierarchy, so the smallest
 unit that could show equivalence is ``cpn_top``, which was not attempted.
+
+Rows ``M032`` to ``M071`` were drawn by ``dv/mutants/draw.py`` after the first
+30 rows had been run. Ten are datapath rows of the network, drawn with
+``--only-class datapath`` because the first 30 held 20 rows of control logic.
+They are spread over the network's units by each unit's share of the first 30
+rows (node 2, core 2, ingress 2, launch 1, lbist 1, regs 1, tile 1, by largest
+remainder), each unit over the files of its earlier rows. The other 30 are
+rows of the scheduler, spread over its seven units by the lines of each unit's
+file at the draw (3,904 lines in all: ``regs_s`` 4, ``pick`` 3, ``cmd`` 7,
+``dma`` 4, ``rewrite`` 7, ``return`` 4 and ``apb`` 1), with the script's
+default split, which takes the larger half of each unit's share from control
+logic. The draw skips every line that an earlier row stands on, also after
+later edits have moved it. Each new row was run with ``--only`` and, where its
+first test did not kill it, against the other tests of its unit that should.
+
+``M060``, ``M061`` and ``M062`` fall on lines that feed the rewriter's own
+checks, so those checks kill them. ``M057`` lies in the branch of the read DMA
+for a 64-bit AXI port and is named a test of that bench. ``M034`` survives
+every test of the sequencer testbench, which runs no logic BIST. ``M040``
+survives the bus reset tests at the 20,000 ps APB clock and is killed at 2,900
+ps.
+
+``M049`` and ``M051`` survived every standalone and integration test of the
+scheduler, because none aborted a STREAM after the rewriter had found an
+error of its own. The abort test ``sched_abort_c4`` gained two cases for them,
+in ``dv/sched/sched_abort_error_tests.svh``: an abort after a flipped payload
+bit of the first frame, and one after an AXI SLVERR on an image beat, both
+while the rewriter completes the packet with filler. The run must end with
+the rewriter's error, since the result is the first error of the run.
+
+``M071`` is proved equivalent by EQY, as given in Known issues. The rows
+``M033``, ``M047``, ``M054``, ``M059`` and ``M067`` change a reset value that
+no output shows, as argued in Known issues, but their EQY runs (PDR on the
+whole unit as one partition) did not end within 1,800 s on a loaded machine,
+so they run against their tests and stay open. ``M036`` is waived.
+
+Of the 70 rows, 61 are killed by their tests, ``M071`` is proved equivalent,
+``M029`` and ``M036`` are waived, and ``M033``, ``M041``, ``M047``, ``M054``,
+``M059`` and ``M067`` are open. Two whole ``make mutants`` runs with
+``MUTANT_ARGS="--jobs 4"`` took 153 s and 83 s, the proof of ``M071``
+included, on the shared 8-core machine while other jobs ran.
 
 Model assumptions
 -----------------

@@ -25,24 +25,28 @@ COLUMNS = ("id", "unit", "file", "line", "old", "new", "class", "test")
 VERDICT = {"fail": "killed", "assertion": "killed", "pass": "survived"}
 EQUIVALENT = Path(__file__).resolve().parent / "equivalent.tsv"
 PROOF_LIMIT = 1800
-# Registers are left unmatched, so the unit is compared as one sequential
-# circuit from its reset and not register by register.
+# Only the ports are matched and every port lies in one partition, so the unit
+# is compared as one sequential circuit from its reset, with no cut at a
+# register or at an output that the unit also reads.
 PROOF = """[gold]
-read_slang -D SYNTHESIS -I {gold}/rtl/include {gold_files} --top {top}
-prep -top {top}
+read_slang -D SYNTHESIS -I {gold}/rtl/include {params}{gold_files} --top {top}
+prep -flatten -top {top}
+memory_map
+rename -hide w:* i:* o:* %u %d
 
 [gate]
-read_slang -D SYNTHESIS -I {gate}/rtl/include {gate_files} --top {top}
-prep -top {top}
+read_slang -D SYNTHESIS -I {gate}/rtl/include {params}{gate_files} --top {top}
+prep -flatten -top {top}
+memory_map
+rename -hide w:* i:* o:* %u %d
 
-[match {top}]
-gold-nomatch *_q
-gate-nomatch *_q
+[partition *]
+merge *
 
 [strategy sby]
 use sby
 depth {depth}
-engine smtbmc bitwuzla
+engine {engine}
 """
 
 
@@ -91,7 +95,7 @@ def make_copy(mutant):
     copy = ROOT / BUILD / "mutants" / mutant["id"]
     shutil.rmtree(copy, ignore_errors=True)
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "formal"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=ignore)
     # the tests read their pattern files from the build folder
     (copy / "build").mkdir(parents=True, exist_ok=True)
@@ -119,13 +123,16 @@ def test_row(tests, name):
 
 
 def read_proofs(path):
-    """Rows proved equivalent: id, top module of the unit, induction depth, files."""
+    """Rows proved equivalent: id, top module of the unit, proof engine, depth,
+    parameters (name=value, or -) and files."""
     proofs = {}
     if Path(path).is_file():
         for line in Path(path).read_text().splitlines():
             if line.strip() and not line.startswith("#"):
-                ident, top, depth, files = line.split("\t")
-                proofs[ident] = {"top": top, "depth": depth, "files": files.split()}
+                ident, top, engine, depth, params, files = line.split("\t")
+                params = [] if params.strip() == "-" else params.split()
+                proofs[ident] = {"top": top, "engine": engine, "depth": depth, "params": params,
+                                 "files": files.split()}
     return proofs
 
 
@@ -138,17 +145,24 @@ def prove(mutant, proof):
     work.mkdir(parents=True, exist_ok=True)
     config = work / f"{mutant['id']}.eqy"
     config.write_text(PROOF.format(gold=ROOT, gate=copy, top=proof["top"], depth=proof["depth"],
+                                   engine=proof["engine"],
+                                   params="".join(f"-G {p} " for p in proof["params"]),
                                    gold_files=" ".join(str(ROOT / f) for f in proof["files"]),
                                    gate_files=" ".join(str(copy / f) for f in proof["files"])))
     try:
-        result = subprocess.run(["eqy", "-f", "-d", str(work / "run"), str(config)], cwd=work,
-                                capture_output=True, text=True, timeout=PROOF_LIMIT)
+        proc = subprocess.Popen(["eqy", "-f", "-d", str(work / "run"), str(config)], cwd=work,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                start_new_session=True)
     except FileNotFoundError:
         return "no equivalence checker, no proof", ""
+    try:
+        out, _ = proc.communicate(timeout=PROOF_LIMIT)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return "proof time-out, no proof", ""
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+    (work / "eqy.log").write_text(out)
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in out:
         return "equivalent", f"log {os.path.relpath(work / 'eqy.log', ROOT)}"
     return "not proved, no kill", f"log {os.path.relpath(work / 'eqy.log', ROOT)}"
 

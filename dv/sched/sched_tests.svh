@@ -710,6 +710,7 @@
     reg_write(RegCtrl, {31'h0, state.ctrl_enable} | 32'h2);
     wait_cycles(10);
     passing_run(2);
+    `include "sched_abort_error_tests.svh"
   endtask
 
   task automatic test_epochs();
