@@ -11,11 +11,21 @@ No test of the regression list fails at present.
 Targets not met
 ---------------
 
-* The mutant table holds 20 rows of control logic and 10 of the datapath,
-  where the requirements ask for half in control logic (see Mutants).
+* Six rows of the mutant table are open: ``M033`` and ``M041`` of the
+  network, and ``M047``, ``M054``, ``M059`` and ``M067`` of the scheduler
+  (see Mutants). The requirements ask for every row killed or proved
+  equivalent, with at most two waived. Two rows are waived (``M029`` and
+  ``M036``). The scheduler's 30 rows hold 17 of control logic and 13 of the
+  datapath.
+* The scheduler's plan gives about 2,500 to 4,000 lines of RTL and a single
+  layout well under 40,000 cells. The scheduler has 4,573 lines under
+  ``rtl/sched/`` (counted with ``wc -l``), 34,697 cells after synthesis at 16
+  tiles and 39,843 logic cells after layout (``make pnr``), under the limit of
+  40,000 but not well under it.
 * The 30-minute aim of ``.ci/run`` is stated for an 8-core machine. The run
-  was timed pinned to six cores and to two cores of a shared 8-core machine,
-  not on a free 8-core one, so the 8-core figure itself is not measured.
+  was timed on a shared 8-core machine loaded by other work and pinned to
+  two of its cores, not on a free 8-core one, so the 8-core figure itself is
+  not measured.
 
 Every other figure of the requirements is met in the last runs.
 
@@ -29,11 +39,15 @@ Mutants
 -------
 
 The mutant table holds deliberate test bugs, each applied to a copy of the
-RTL. The draw script takes the larger half of each unit's share from lines it
-classes as control logic, so the table holds 20 rows of control logic and 10
-of the datapath, where the requirements ask for half in control logic. The
-table is not drawn again, because a row leaves it only when its line is gone.
-These rows are open:
+RTL. It holds 70 rows, 37 of control logic and 33 of the datapath as the draw
+script classes them. The network's first 30 rows held 20 of control logic,
+because the script takes the larger half of each unit's share from control
+logic. Ten datapath rows were then drawn for the network, since the table only
+gains rows, so its 40 rows are half in control logic. The scheduler's 30 rows
+were drawn with the same default split for each of its seven units, which
+gives 17 rows of control logic and 13 of the datapath. The class is the
+script's reading of a line's names and operators, and no line's class was
+reviewed by hand. These rows survive their tests:
 
 * ``M029`` (waived): the reset value of the staged append flag becomes one.
   The flag is loaded by every LAUNCH write in the same edge that starts the
@@ -41,6 +55,60 @@ These rows are open:
   value is never seen. An EQY run at the staging registers alone fails at
   ``append_o``, where the reset value is visible, and no proof over the
   registers and the launch unit together has been made.
+* ``M033`` (no proof yet): the reset value of the field extractor's
+  mask-reload flag becomes one. The flag is loaded at every layout switch, and
+  before the first switch the only word the node can send is an end marker,
+  whose mask-reload bit the sequencer does not read. An EQY run over the
+  extractor, at a wrapper that hides that bit of an end marker
+  (``dv/mutants/equiv/cpn_node_extract_word.sv``), did not end within its
+  limit.
+* ``M036`` (waived): the reset value of the configuration check's flag that
+  marks the next CONFIG word as the global word becomes one. Every CONFIG
+  header sets the flag, and the framer leaves reset searching for SYNC and
+  passes no CONFIG word before such a header, so the reset value is never
+  read. No test can see it. A proof at the configuration check alone cannot
+  hold, because its beat input is free there, and an EQY run over the whole
+  ingress was stopped unfinished.
+* ``M041`` (no test yet): the constant term of the tile controller's request
+  limit is subtracted instead of added, so a test request's own wait ends 40
+  cycles before the limit ``L`` of the Tile control section. No test measures
+  when a waiting request is refused. A test must keep a handshake wait from
+  timing out (an acknowledge that toggles on its own, with another one high
+  so the request cannot go on to Drain) while a test request waits, and check
+  that the refusal comes ``L`` cycles after the wait began and not earlier.
+* ``M047`` (no proof yet): the reset value of the scheduler's per-tile flag
+  that marks an overdue interval as reported becomes one. The flag is cleared
+  in the first cycle after reset, because the tile's ENABLE is then either low
+  or rising, and no overdue event can be raised in that cycle for the same
+  reason. An EQY run over ``cpn_sched_pick`` did not end within its limit, at
+  16 tiles or at 2.
+* ``M054`` (no proof yet): the reset value of the command unit's flag that the
+  read DMA has taken the stream request becomes one. The flag is written in
+  every cycle and read only in the stream issue state, which cannot be reached
+  in the first cycle after reset. An EQY run over ``cpn_sched_cmd`` did not
+  end within its limit.
+* ``M059`` (no proof yet): the reset value of the read DMA's odd-word flag
+  becomes one. While no request is in progress the flag is loaded from the
+  request port in every cycle, and it is read only when a word moves, which
+  needs a request. An EQY run over ``cpn_sched_dma`` did not end within its
+  limit.
+* ``M067`` (no proof yet): the reset value of the return checker's delayed
+  idle flag becomes zero. It follows the idle flag from the first cycle after
+  reset and is read only in an armed wait, which begins two cycles after a
+  wait request at the earliest. An EQY run over ``cpn_sched_return`` did not
+  end within its limit.
+* ``M071`` (proved equivalent): the APB master's response register takes the
+  timeout response in every cycle with neither an answer nor an expiry,
+  instead of holding. An expiry never follows an answer directly, so the
+  response at an expiry is the timeout response either way, and the command
+  unit reads the response only with its valid. EQY proves the unit equivalent
+  at a wrapper that shows the response only with its valid
+  (``dv/mutants/equiv/cpn_sched_apb_answer.sv``, PDR, one partition).
+
+The EQY runs of ``M033``, ``M047``, ``M054``, ``M059`` and ``M067`` each used
+PDR on the whole unit as one partition and were stopped at 1,800 s on a
+loaded machine. These rows are not listed in ``dv/mutants/equivalent.tsv``,
+so they run against their tests, survive, and count as listed here.
 
 Other weaknesses
 ----------------
@@ -166,3 +234,35 @@ Other weaknesses
   also warns that the master's ``sel`` and ``enable`` are written by two
   processes with different timing controls (MULTIDRIVEN). Both testbenches
   pass with it, and the warning is not waived.
+
+Field test scheduler
+--------------------
+
+* The proofs of the read DMA's word order and of the rewriter are bounded at
+  shallow depths (13 and 12 for the DMA at 32 and 64-bit data, 12 and 15 for
+  the rewriter), because the solver slowed down sharply past them. They reach
+  the first words of a request and images of at most 10 words with valid
+  headers and OKAY responses. Word order across an abort, that every word
+  eventually leaves, and the DMA's own FIFO room checks are not proved. These
+  are checked by the concurrent assertions in simulation only.
+* The rewriter's proof computes its expected CRCs with the network's CRC-32
+  unit rather than an independent implementation. The unit bench and the
+  reference model use CRC functions of their own.
+* The pick's progress bound is proved at 2 to 4 tiles only (3, 7 and 13
+  cycles of ``pick_ready_i``). It grows as ``N * (N - 1) + 1``, because
+  run-now and due picks share the last-picked pointer, so tiles above a
+  run-now pick can be served again before a waiting tile. The simulator
+  checks the same bound at 16 tiles.
+* A fault that leaves a held-off tile eligible is caught by the pick's proof
+  but not by the standalone test ``sched_hold_stopped_c4``.
+* The standalone bench accepts some slack where the reference model cannot
+  know the exact cycle: an abort may act up to 12 stream words after its
+  write, the ``POLL`` limit is checked within two cycles, and a pick within a
+  few cycles of a tick, an idle change or a register write may go to any
+  tile the model allows at either side of it.
+* Counter saturation at ``0xFFFF`` is not reached by any test, and clears of
+  ``HOLD``, ``OVERDUE`` and ``STATUS.STOPPED`` in the same cycle as the event
+  that sets them are not swept.
+* After an error the filler of the open packet starts about four cycles after
+  the failing word has left, so the stream has a gap there. Words of an image,
+  frames and packets otherwise leave without gaps.

@@ -118,7 +118,10 @@ Read DMA (``cpn_sched_dma``)
 ----------------------------
 
 ``req_i`` asks for ``words`` 32-bit words from the word-aligned byte
-``addr``. ``req_ready_o`` is high when no request is in progress. The DMA
+``addr``. ``req_ready_o`` rises when the last word of the request in
+progress has left the FIFO for the output register, so the next request can
+be taken while the consumer has not yet taken that word, and the words stay
+in order. The DMA
 splits a request into INCR bursts of at most 16 beats that never cross a
 4 KB boundary, keeps at most four bursts outstanding, and issues a burst only
 when its FIFO has room for every beat of it, so ``rready_o`` stays high. It
