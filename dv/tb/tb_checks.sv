@@ -33,13 +33,17 @@ module tb_checks
   timeunit 1ns;
   timeprecision 1ps;
 
-  // checks start three cycles into the first reset, so power-up values are not judged
+  // Checks start one edge after the third cycle of the first reset, where the
+  // tile requests have fallen (the fourth edge), so power-up values are not
+  // judged.
   bit armed = 1'b0;
+  bit arming = 1'b0;
   int unsigned reset_cycles = 0;
 
   always @(posedge clk_i) begin
     if (!rst_ni) reset_cycles <= reset_cycles + 1;
-    if (reset_cycles >= 3) armed <= 1'b1;
+    if (reset_cycles >= 3) arming <= 1'b1;
+    armed <= arming;
   end
 
   // A reset input sampled low on three edges in a row has reached its domain by the third,

@@ -61,6 +61,7 @@ module tb_tile
   bit waiting[3];
   bit isolated;
   int unsigned reset_cycles = 0;
+  bit          requests_armed = 1'b0;
 
   for (genvar chain = 0; chain < NumChains; chain++) begin : g_tail
     assign scan_out_o[chain] = state[chain*ChainLength+ChainLength-1];
@@ -148,6 +149,8 @@ module tb_tile
 
   always @(posedge clk_i) begin
     if (!rst_ni && reset_cycles < 3) reset_cycles <= reset_cycles + 1;
+    // the tile requests fall on the fourth edge of the reset, one after the scan port
+    requests_armed <= reset_cycles >= 3;
     if (reset_cycles >= 3 && !isolated && (scan_en_i || shift_i || occ_req_i)) begin
       check_fail($sformatf("tile %0d not isolated sees scan_en %0b shift %0b occ_req %0b", Core,
                            scan_en_i, shift_i, occ_req_i));
@@ -230,7 +233,7 @@ module tb_tile
   endfunction
 
   always @(posedge ctl_clk) begin
-    req_meta <= (reset_cycles >= 3) ? {tile_rst_req_i, iso_req_i, drain_req_i} : 3'b000;
+    req_meta <= requests_armed ? {tile_rst_req_i, iso_req_i, drain_req_i} : 3'b000;
     req_sync <= req_meta;
     for (int i = 0; i < 3; i++) begin
       if (req_sync[i] != ack[i]) begin
