@@ -12,12 +12,18 @@ Size laid out
 -------------
 
 One layout is limited to 40,000 cells. The top at 16 cores synthesizes to
-about 269,000 cells, so the top is laid out whole at the largest
+about 282,000 cells, so the top is laid out whole at the largest
 ``NumCores`` that stays under the limit. The synthesized cell count grows by
 about 16,000 cells a core. Each count below is from the synthesis target at
 that size (``make synth SYNTH_SIZES=N``). The counts at 1 and 3 cores were
-taken before the last changes to the tile controller and the epoch unit, which
-added about 700 cells at 2 cores.
+taken before the timeout registers and the last changes to the tile
+controller and the epoch unit, which together added about 2,100 cells at 2
+cores. The 2-core top is 237 cells under the limit.
+
+The field test scheduler is laid out whole at 16 tiles, from its own
+configuration (``pnr/sched/config.mk``) and constraints
+(``syn/cpn_sched_top.sdc``), by ``make pnr-sched``. Its figures are in the
+README.
 
 .. list-table:: Synthesized cells by size, ASAP7 slow corner
    :header-rows: 1
@@ -27,7 +33,7 @@ added about 700 cells at 2 cores.
    * - 1
      - 21,559
    * - 2
-     - 38,343
+     - 39,763
    * - 3
      - 53,246
 
@@ -142,22 +148,22 @@ machine, with the layout on 4 cores.
      - Measured
    * - cells after synthesis
      - under 40,000
-     - 38,363
+     - 39,763
    * - cells after layout (logic, without fill, decap and tap cells)
      - none set
-     - 46,777
+     - 48,500
    * - signal nets, unrouted nets
      - every net routed
-     - 47,499 nets, 0 unrouted
+     - 49,286 nets, 0 unrouted
    * - router DRC violations
      - none
      - 0
    * - worst setup slack, WC and BC
      - not negative
-     - +1,193.6 ps and +1,578.2 ps
+     - +715.4 ps and +1,444.2 ps
    * - worst hold slack, WC and BC
      - not negative
-     - +52.5 ps and +20.8 ps
+     - +56.3 ps and +24.9 ps
    * - ports with a timed path at their minimum and maximum delay
      - every port but the clocks
      - 1,190 of 1,190, and 12 untimed on purpose
