@@ -25,22 +25,22 @@ The launch unit is counted with the top level.
      - Worst slack
    * - bus port
      - 721
-     - +151.9 ps
+     - +509.8 ps
    * - network nodes
      - 30,613
-     - +204.0 ps
+     - +155.6 ps
    * - core slices
-     - 30,304
-     - +193.9 ps
+     - 30,336
+     - +124.6 ps
    * - tile control
-     - 2,416
-     - +1,488.9 ps
+     - 4,336
+     - +561.6 ps
    * - registers
-     - 7,317
-     - +734.7 ps
+     - 7,495
+     - +532.7 ps
    * - top level and launch unit
      - 168
-     - +867.0 ps
+     - +950.4 ps
 
 Payload share
 -------------
