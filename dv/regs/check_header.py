@@ -273,13 +273,13 @@ def header_macros():
         match = re.match(r"#define\s+(\w+)(\(([^)]*)\))?", line)
         if match and match.group(1) != "CPN_REGS_H":
             arity = len(match.group(3).split(",")) if match.group(2) else 0
-            macros.append((match.group(1), arity))
+            macros.append((match.group(1), arity, arity > 0))
     return macros
 
 
-def header_values(calls):
+def header_values(calls, header=HEADER):
     """Compile the header and return the value of every requested expression."""
-    lines = ["#include <stdio.h>", f'#include "{HEADER}"', "int main(void) {"]
+    lines = ["#include <stdio.h>", f'#include "{header}"', "int main(void) {"]
     for key, expr in calls:
         lines.append(f'  printf("%s %llu\\n", "{key}", (unsigned long long)({expr}));')
     lines += ["  return 0;", "}"]
@@ -299,41 +299,48 @@ def header_values(calls):
     return values
 
 
+def compare(expected, macros, arguments, header, source):
+    """Compares every macro of the header with its expected value and returns
+    the failures and the number of values compared. Each macro is (name, arity,
+    function-like), and arguments(name, arity) gives the argument sets of a
+    function-like one."""
+    failures = []
+    names = {name for name, _, _ in macros}
+    for name in sorted(set(expected) - names):
+        failures.append(f"{name}: derived from the {source} but missing from the header")
+
+    calls = []
+    wanted = {}
+    for name, arity, function_like in macros:
+        if name not in expected:
+            failures.append(f"{name}: in the header but not compared with the {source}")
+            continue
+        if not function_like:
+            calls.append((name, name))
+            wanted[name] = expected[name]
+            continue
+        for args in arguments(name, arity):
+            key = f"{name}({','.join(str(a) for a in args)})"
+            calls.append((key, f"{name}({', '.join(str(a) + 'u' for a in args)})"))
+            wanted[key] = expected[name](*args)
+
+    got = header_values(calls, header)
+    for key, value in wanted.items():
+        if got[key] != value:
+            failures.append(f"{key}: header 0x{got[key]:X}, {source} 0x{value:X}")
+    return failures, len(wanted)
+
+
 def main():
     package = Package()
     for path in PACKAGES:
         package.read(path)
     expected, q = expected_values(package)
-    macros = header_macros()
-    failures = []
-
-    names = {name for name, _ in macros}
-    for name in sorted(set(expected) - names):
-        failures.append(f"{name}: derived from the RTL but missing from the header")
-
-    calls = []
-    wanted = {}
-    for name, arity in macros:
-        if name not in expected:
-            failures.append(f"{name}: in the header but not compared with the RTL")
-            continue
-        if arity == 0:
-            calls.append((name, name))
-            wanted[name] = expected[name]
-            continue
-        for args in argument_sets(name, arity, q):
-            key = f"{name}({','.join(str(a) for a in args)})"
-            calls.append((key, f"{name}({', '.join(str(a) + 'u' for a in args)})"))
-            wanted[key] = expected[name](*args)
-
-    got = header_values(calls)
-    for key, value in wanted.items():
-        if got[key] != value:
-            failures.append(f"{key}: header 0x{got[key]:X}, RTL 0x{value:X}")
-
+    failures, compared = compare(expected, header_macros(), lambda name, arity: argument_sets(name, arity, q),
+                                 HEADER, "RTL")
     for line in failures:
         print(line)
-    print(f"{len(wanted)} values compared, {len(failures)} mismatches")
+    print(f"{compared} values compared, {len(failures)} mismatches")
     print(f"TEST regs_header {'FAIL' if failures else 'PASS'}")
     return 1 if failures else 0
 

@@ -5,13 +5,11 @@ The header is compiled and its values are printed by a small C program. The
 package is read with the parser of the network's header check.
 """
 import re
-import subprocess
 import sys
-import tempfile
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from check_header import Package, mask  # noqa: E402
+from check_header import Package, compare, mask  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 HEADER = ROOT / "sw" / "cpn_sched_regs.h"
@@ -217,24 +215,6 @@ def header_macros():
     return macros
 
 
-def header_values(calls):
-    lines = ["#include <stdio.h>", f'#include "{HEADER}"', "int main(void) {"]
-    for key, expr in calls:
-        lines.append(f'  printf("%s %llu\\n", "{key}", (unsigned long long)({expr}));')
-    lines += ["  return 0;", "}"]
-    with tempfile.TemporaryDirectory() as work:
-        source = Path(work) / "values.c"
-        binary = Path(work) / "values"
-        source.write_text("\n".join(lines) + "\n")
-        subprocess.run(["cc", "-std=c99", "-Wall", "-Werror", "-O0", "-o", str(binary), str(source)],
-                       check=True)
-        out = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
-    values = dict((key, int(value)) for key, value in (line.split() for line in out.splitlines()))
-    if len(values) != len(calls):
-        raise RuntimeError(f"{len(calls)} values asked for, {len(values)} printed")
-    return values
-
-
 def main():
     package = SchedPackage()
     for path in PACKAGES:
@@ -242,36 +222,11 @@ def main():
     sized_values(PACKAGES[1], package)
     expected = expected_values(package)
     q = package.params
-    macros = header_macros()
-    failures = []
-
-    names = {name for name, _, _ in macros}
-    for name in sorted(set(expected) - names):
-        failures.append(f"{name}: derived from the package but missing from the header")
-
-    calls = []
-    wanted = {}
-    for name, arity, function_like in macros:
-        if name not in expected:
-            failures.append(f"{name}: in the header but not compared with the package")
-            continue
-        if not function_like:
-            calls.append((name, name))
-            wanted[name] = expected[name]
-            continue
-        for args in argument_sets(name, arity, q):
-            key = f"{name}({','.join(str(a) for a in args)})"
-            calls.append((key, f"{name}({', '.join(str(a) + 'u' for a in args)})"))
-            wanted[key] = expected[name](*args)
-
-    got = header_values(calls)
-    for key, value in wanted.items():
-        if got[key] != value:
-            failures.append(f"{key}: header 0x{got[key]:X}, package 0x{value:X}")
-
+    failures, compared = compare(expected, header_macros(), lambda name, arity: argument_sets(name, arity, q),
+                                 HEADER, "package")
     for line in failures:
         print(line)
-    print(f"{len(wanted)} values compared, {len(failures)} mismatches")
+    print(f"{compared} values compared, {len(failures)} mismatches")
     print(f"TEST sched_regs_header {'FAIL' if failures else 'PASS'}")
     return 1 if failures else 0
 
