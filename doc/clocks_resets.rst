@@ -71,12 +71,11 @@ Reset of one domain alone
        The timeout registers return to the reset values given by the
        parameters of ``cpn_top``, and a controller's waits that had begun
        keep the timeouts they took. Later waits take the reset values.
-       An APB access in progress is ended with PSLVERR, and accesses made while
-       the bus domain is in reset are answered with PSLVERR and not performed,
-       within the window given in the interface section (Register access near
-       a reset). After a reset that met no transfer, a transfer that starts
-       at the fourth rising edge of ``pclk_i`` after the bus domain has left
-       reset, or later, is served.
+       An APB transfer in progress when the bus domain enters reset, and one
+       made while it is in reset, ends as given in the interface section
+       (Register access near a reset). After a reset that met no transfer, a
+       transfer that starts at the fourth rising edge of ``pclk_i`` after the
+       bus domain has left reset, or later, is served.
    * - ``tile_ctl_rst_ni`` alone
      - The tile-control domain enters reset on the second rising edge of
        ``clk_i`` after the input falls, and the permit and scan allow fall
@@ -96,10 +95,10 @@ Reset of one domain alone
    * - ``presetn_i`` alone
      - The APB front end returns to idle with ``pready_o`` low. If a request
        was outstanding across the crossing, the bus side sees it fall and ends
-       it, and the front end raises no new request until the acknowledge is
-       low. A write already performed in the bus domain stays performed. A
-       transfer is taken no earlier than the third rising edge of ``pclk_i``
-       after ``presetn_i`` rises, and no error is given because of this reset.
+       it, and the front end raises no new request until the bus side is idle
+       again. A write already performed in the bus domain stays performed. A
+       transfer waits as given in the interface section (Register access near
+       a reset), and no error is given because of this reset.
    * - ``trst_ni`` alone
      - The TAP enters Test-Logic-Reset with IDCODE selected. An access in
        flight may or may not be performed and its result is lost (see the test

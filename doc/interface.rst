@@ -280,6 +280,11 @@ each clock from the rise of ``rst_ni`` this gives:
   ``clk_i`` edge, and at the sixth or later after the bus domain entered
   reset, is served.
 
+An APB transfer that is waiting when the bus domain enters reset ends with
+PSLVERR, unless the bus side had already answered it. It then ends with that
+answer, which the reset leaves unchanged, or with PSLVERR if the reset came too
+soon after the answer for the APB side to see it.
+
 An APB request that is up in the cycle before the first edge after the bus
 domain leaves reset, from a transfer that was waiting when the reset began or
 one that started during it, holds the flag until its transfer ends. The
@@ -297,7 +302,8 @@ TAP access in flight moves the clearing edge until its crossing is idle again
      - waits until the third rising edge of ``pclk_i`` after ``presetn_i``
        rises, where the APB side has sampled the crossing, and is decided by
        the window above as if it started there. The window is counted from
-       ``rst_ni``, and the release of ``presetn_i`` does not lengthen it.
+       ``rst_ni``, and the release of ``presetn_i`` does not lengthen it. A
+       transfer that the window serves waits further, until the sixth edge.
      - the first launch comes after the scans that load ``REG_ACCESS`` and is
        decided by the window above
    * - ``rst_ni`` alone
@@ -310,7 +316,7 @@ TAP access in flight moves the clearing edge until its crossing is idle again
        ``rst_ni``, a launch at the first edge after the rise is dropped, or
        ignored while ``BUSY`` reads 1.
    * - ``presetn_i`` alone
-     - waits until the third rising edge of ``pclk_i`` after ``presetn_i``
+     - waits until the sixth rising edge of ``pclk_i`` after ``presetn_i``
        rises and until the bus side has finished any transfer that the reset
        cut, then is served
      - not affected

@@ -1409,10 +1409,6 @@ the quiesce timeout never marked as reported. Each test failed on its fault.
      - every value of the state enum is listed, and the state is reset to and
        loaded with listed values only (the reason of the excluded defaults,
        without a pragma yet)
-   * - ``cpn_cross_responder``, the two arms of the ``DropStale`` select and
-       the answer rewrite guarded by ``!DropStale``
-     - ``DropStale`` is a parameter, so each specialization holds one arm
-       that is constant false
    * - ``cpn_node``, the verdict written at node 0, in the nodes of index 1
        and above
      - ``NodeId`` is a parameter, so the arm is constant false in every node

@@ -622,3 +622,118 @@
     end
     check(during > 0, "no access was made during a bus reset");
   endtask
+
+  // A read is answered and the APB side takes the acknowledge at its next
+  // pclk_i edge. A short bus reset follows, so the bus side leaves reset while
+  // the request is still up and refuses it, two pclk_i edges before the APB
+  // side loads the read data. The transfer must still return the register's
+  // value.
+  task automatic answered_read_case(int unsigned index, ref int unsigned reached);
+    logic [12:0] target;
+    logic [31:0] value;
+    result_t result;
+    realtime answered;
+    realtime taken;
+    realtime delay;
+    realtime length;
+    longint unsigned edges_before;
+    int unsigned refusals_before;
+
+    scramble_registers();
+    target = index % 2 == 0 ? AddrIrqEn : core_settle_addr((index / 2) % NumCores);
+    value = fresh_value(target);
+    write_reg(target, value);
+    delay = 0.3 + $urandom_range(4700) * 1ps;
+    length = 5.0 + $urandom_range(20_000) * 1ps;
+    scenario = $sformatf("rst_ni low %0.3f ns from %0.3f ns after the pclk_i edge that took the acknowledge",
+                         length, delay);
+    edges_before = bus_reset_edges;
+    refusals_before = stale_refusals;
+
+    fork
+      apb_access(1'b0, target, '0, result);
+      begin
+        @(posedge u_harness.u_dut.u_apb_if.bus_ack);
+        answered = $realtime;
+        @(posedge pclk_i);
+        taken = $realtime;
+        pulse_reset(BusReset, delay, length);
+      end
+    join
+    settle();
+
+    check(bus_reset_edges - edges_before >= 2, "the bus domain was not reset");
+    check(!result.cut, "read cut without an apb reset");
+    check(!result.error && result.rdata === value,
+          $sformatf("read of 0x%03h answered %0.3f ns before the reset: pslverr %b prdata 0x%08h, expected 0x%08h",
+                    target, taken + delay - answered, result.error, result.rdata, value));
+    if (stale_refusals != refusals_before) reached++;
+    model.reset();
+    check_all_registers();
+    scenario = "";
+  endtask
+
+  task automatic test_answered_read_bus_reset();
+    int unsigned reached;
+    int unsigned cases;
+    if (!$value$plusargs("steps=%d", cases)) cases = 24;
+    reached = 0;
+    for (int unsigned index = 0; index < cases; index++) answered_read_case(index, reached);
+    $display("%0d of %0d reads met a refusal of their request after the bus reset", reached, cases);
+    check(reached * 2 >= cases,
+          $sformatf("only %0d of %0d reads met a refusal after the bus reset", reached, cases));
+  endtask
+
+  // presetn_i pulses shorter than a clk_i cycle, right after the request of a
+  // write rises, so the bus side may take the request just before it falls.
+  // The cut write may or may not be performed, and a write in the first
+  // pclk_i cycle after the pulse must be.
+  task automatic test_short_apb_reset();
+    result_t first;
+    result_t second;
+    logic [12:0] target;
+    logic [31:0] old_value;
+    logic [31:0] value;
+    logic [31:0] next_value;
+    logic [31:0] seen;
+    int unsigned cases;
+    if (!$value$plusargs("steps=%d", cases)) cases = 200;
+    for (int unsigned index = 0; index < cases; index++) begin
+      scramble_registers();
+      old_value = model.read(AddrIrqEn);
+      value = fresh_value(AddrIrqEn);
+      target = core_settle_addr(index % NumCores);
+      next_value = fresh_value(target);
+      scenario = $sformatf("case %0d", index);
+
+      @(posedge pclk_i);
+      fork
+        apb_access_now(1'b1, AddrIrqEn, value, first);
+        begin
+          @(posedge u_harness.u_dut.u_apb_if.cross_req_q);
+          #($urandom_range(2400) * 1ps);
+          presetn_i = 1'b0;
+          #(200ps + $urandom_range(1500) * 1ps);
+          presetn_i = 1'b1;
+        end
+      join
+      check(first.cut, "write not cut by presetn_i");
+
+      wait (presetn_i);
+      @(posedge pclk_i);
+      apb_access_now(1'b1, target, next_value, second);
+      check(!second.cut && !second.error,
+            $sformatf("write in the first cycle after presetn_i: cut %0d pslverr %b", second.cut,
+                      second.error));
+      model.write(target, next_value);
+      settle();
+
+      read_raw(AddrIrqEn, seen);
+      check(seen == old_value || seen == value,
+            $sformatf("IRQ_EN reads 0x%08h after a cut write of 0x%08h, was 0x%08h", seen, value,
+                      old_value));
+      model.write(AddrIrqEn, seen);
+      check_all_registers();
+      scenario = "";
+    end
+  endtask

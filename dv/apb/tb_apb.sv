@@ -86,6 +86,21 @@ module tb_apb;
 
   always @(posedge rst_ni) bus_reset_rise = $realtime;
 
+  // cycles in which the bus side refused an APB request that it found up after its reset
+  int unsigned stale_refusals = 0;
+
+  always @(posedge clk_i) begin
+    if (u_harness.u_dut.u_apb_if.u_responder.refuse_stale === 1'b1) stale_refusals++;
+  end
+
+  // The request fields reach the bus side without a synchronizer, so they must
+  // hold while the bus side issues them to the register file.
+  always @(u_harness.u_dut.u_apb_if.hold_req_q) begin
+    if (u_harness.u_dut.u_apb_if.u_responder.req_valid_o === 1'b1) begin
+      note_failure("request fields changed while the bus side issued them");
+    end
+  end
+
   // error window of the interface section
   // The bus domain enters reset at the second clk_i edge after rst_ni falls
   // and leaves it at the second edge after rst_ni rises. Events closer than
@@ -463,6 +478,8 @@ module tb_apb;
       "apb_reset_access": test_apb_reset_access();
       "first_cycle": test_first_cycle();
       "long_bus_reset": test_long_bus_reset();
+      "answered_read_bus_reset": test_answered_read_bus_reset();
+      "short_apb_reset": test_short_apb_reset();
       default: abort_test($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

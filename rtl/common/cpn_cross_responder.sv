@@ -3,8 +3,7 @@
 module cpn_cross_responder
   import cpn_pkg::*;
 #(
-    parameter int unsigned SyncStages = 2,
-    parameter bit          DropStale  = 1'b0
+    parameter int unsigned SyncStages = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,8 +48,7 @@ module cpn_cross_responder
 
   // After a reset the request is not trusted until the synchronizer has
   // refilled. A request that is high then may predate the reset, so it is
-  // refused and not performed: with DropStale on the drop line, otherwise
-  // with an acknowledge and an error answer.
+  // refused on the drop line and not performed.
   cpn_sync #(
       .Width     (1),
       .Stages    (SyncStages),
@@ -75,11 +73,7 @@ module cpn_cross_responder
 
       BusIdle: begin
         if (req_sync) begin
-          if (armed_q) begin
-            bus_state_d = BusIssue;
-          end else begin
-            bus_state_d = DropStale ? BusDrop : BusAck;
-          end
+          bus_state_d = armed_q ? BusIssue : BusDrop;
         end
       end
 
@@ -129,15 +123,11 @@ module cpn_cross_responder
     end
   end
 
-  // Not reset: a reset of the far side alone may come while the answer is
-  // being read there. With DropStale a refusal goes on the drop line alone,
-  // so the answer is never rewritten while the far side may be sampling it
-  // across a short bus reset.
+  // Not reset, and loaded only from the register file. The far side may
+  // still be sampling the last answer after a short reset of this side, so
+  // a refusal leaves it as it was.
   always_ff @(posedge clk_i) begin
-    if (!DropStale && refuse_stale) begin
-      answer_q.err   <= 1'b1;
-      answer_q.rdata <= '0;
-    end else if (bus_state_q == BusWait && rsp_valid_i) begin
+    if (bus_state_q == BusWait && rsp_valid_i) begin
       answer_q <= rsp_i;
     end
   end
@@ -149,16 +139,34 @@ module cpn_cross_responder
   assign req_o       = cross_fields_i;
   assign req_valid_o = (bus_state_q == BusIssue);
 
+  // answer hold
+  // The far side may sample the answer from the rise of the acknowledge until
+  // it lowers its request, and after a reset of this side its synchronizer
+  // may still hold an acknowledge that the reset cleared here. The answer
+  // must therefore stay put until the request has been seen low since then.
+`ifndef SYNTHESIS
+  logic answer_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_open_q <= 1'b1;
+    end else if (ack_q) begin
+      answer_open_q <= 1'b1;
+    end else if (!req_sync) begin
+      answer_open_q <= 1'b0;
+    end
+  end
+`endif
+
   `CPN_ASSERT(BusValidHold, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
               rst_ni)
   `CPN_ASSERT(BusRspOnlyWhenWaiting, rsp_valid_i |-> bus_state_q == BusWait, clk_i, rst_ni)
-  `CPN_ASSERT(BusAckOnAnswer, $rose(ack_q) |-> $past(rsp_valid_i || (!DropStale && refuse_stale)),
-              clk_i, rst_ni)
+  `CPN_ASSERT(BusAckOnAnswer, $rose(ack_q) |-> $past(rsp_valid_i), clk_i, rst_ni)
   `CPN_ASSERT(BusDropOnStale, $rose(drop_q) |-> $past(refuse_stale), clk_i, rst_ni)
-  `CPN_ASSERT(BusDropWhenAllowed, DropStale || !drop_q, clk_i, rst_ni)
   `CPN_ASSERT(BusAckDropExclusive, !(ack_q && drop_q), clk_i, rst_ni)
   `CPN_ASSERT(BusStaleNotIssued, refuse_stale |=> !req_valid_o, clk_i, rst_ni)
   `CPN_ASSERT(BusRspStable, ack_q && $past(ack_q) |-> $stable(answer_q), clk_i, rst_ni)
+  `CPN_ASSERT(BusAnswerHeldWhileOpen, answer_open_q |=> $stable(answer_q), clk_i, rst_ni)
   `CPN_ASSERT(BusIssueArmed, req_valid_o |-> armed_q, clk_i, rst_ni)
   `CPN_ASSERT_KNOWN(BusStateKnown, bus_state_q, clk_i, rst_ni)
 

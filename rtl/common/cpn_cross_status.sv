@@ -1,8 +1,7 @@
 `include "cpn_assert.svh"
 
 module cpn_cross_status #(
-    parameter int unsigned SyncStages = 2,
-    parameter bit          DropStale  = 1'b0
+    parameter int unsigned SyncStages = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -59,22 +58,16 @@ module cpn_cross_status #(
       .q_o   (busy_sync_o)
   );
 
-  if (DropStale) begin : g_drop
-    cpn_sync #(
-        .Width     (1),
-        .Stages    (SyncStages),
-        .ResetValue(1'b1)
-    ) u_drop_sync (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (drop_i),
-        .q_o   (drop_sync_o)
-    );
-  end else begin : g_no_drop
-    logic unused_drop;
-    assign unused_drop = drop_i;
-    assign drop_sync_o = 1'b0;
-  end
+  cpn_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b1)
+  ) u_drop_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (drop_i),
+      .q_o   (drop_sync_o)
+  );
 
   // bus reset capture
   // A bus reset of any length sets the flag at once, also between two edges

@@ -28,6 +28,9 @@ module cpn_apb_if
     input  logic     rsp_valid_i
 );
 
+  localparam int unsigned RefillEdges = SyncStages + 3;
+  localparam int unsigned RefillW = $clog2(RefillEdges + 1);
+
   typedef enum logic [1:0] {
     ApbIdle = 2'd0,
     ApbWait = 2'd1,
@@ -35,28 +38,32 @@ module cpn_apb_if
   } apb_state_e;
 
   // apb side
-  apb_state_e              apb_state_q;
-  apb_state_e              apb_state_d;
-  logic                    cross_req_q;
-  logic                    cross_req_d;
-  reg_req_t                hold_req_q;
-  logic                    hold_load;
-  logic                    ack_sync;
-  logic                    busy_sync;
-  logic                    crossing_free;
-  logic                    bus_reset_sync;
-  logic                    req_clean;
-  logic                    pready_d;
-  logic                    pslverr_d;
-  logic       [ WordW-1:0] prdata_d;
-  logic                    pready_q;
-  logic                    pslverr_q;
-  logic       [ WordW-1:0] prdata_q;
+  apb_state_e               apb_state_q;
+  apb_state_e               apb_state_d;
+  logic                     cross_req_q;
+  logic                     cross_req_d;
+  reg_req_t                 hold_req_q;
+  logic                     hold_load;
+  logic                     ack_sync;
+  logic                     drop_sync;
+  logic                     busy_sync;
+  logic       [RefillW-1:0] refill_q;
+  logic                     refilled;
+  logic                     crossing_free;
+  logic                     bus_reset_sync;
+  logic                     req_clean;
+  logic                     pready_d;
+  logic                     pslverr_d;
+  logic       [  WordW-1:0] prdata_d;
+  logic                     pready_q;
+  logic                     pslverr_q;
+  logic       [  WordW-1:0] prdata_q;
 
   // bus side
-  logic                    bus_ack;
-  logic                    bus_busy;
-  reg_rsp_t                bus_answer;
+  logic                     bus_ack;
+  logic                     bus_drop;
+  logic                     bus_busy;
+  reg_rsp_t                 bus_answer;
 
   // The request fields and the answer cross without synchronizers. Each is
   // written only while its side's handshake bit is low and is read only
@@ -67,8 +74,7 @@ module cpn_apb_if
   // them, and waiting for them would stretch the error window after
   // power-up by their refill.
   cpn_cross_status #(
-      .SyncStages(SyncStages),
-      .DropStale (1'b0)
+      .SyncStages(SyncStages)
   ) u_status (
       .clk_i           (pclk_i),
       .rst_ni          (presetn_i),
@@ -76,17 +82,31 @@ module cpn_apb_if
       .cross_req_i     (cross_req_q),
       .flag_clear_i    (~cross_req_q),
       .ack_i           (bus_ack),
-      .drop_i          (1'b0),
+      .drop_i          (bus_drop),
       .busy_i          (bus_busy),
       .ack_sync_o      (ack_sync),
-      .drop_sync_o     (),
+      .drop_sync_o     (drop_sync),
       .busy_sync_o     (busy_sync),
       .bus_reset_o     (),
       .bus_reset_sync_o(bus_reset_sync),
       .req_clean_o     (req_clean)
   );
 
-  assign crossing_free = ~cross_req_q & ~ack_sync & ~busy_sync;
+  // A request that presetn_i cut may still have reached the bus side, whose
+  // busy line then rises up to two clk_i cycles after the reset fell. The
+  // crossing stays closed until the status lines hold a sample taken at the
+  // fourth edge after the release, which comes later than that as long as
+  // pclk_i is no faster than clk_i.
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      refill_q <= '0;
+    end else if (!refilled) begin
+      refill_q <= refill_q + 1'b1;
+    end
+  end
+
+  assign refilled = (refill_q == RefillW'(RefillEdges));
+  assign crossing_free = refilled & ~cross_req_q & ~ack_sync & ~drop_sync & ~busy_sync;
 
   // apb transfer
   always_comb begin
@@ -117,7 +137,8 @@ module cpn_apb_if
       // then surely came after the request and the bus side will refuse it.
       // Any other request may have been raised after a very short reset had
       // already ended, and could be performed, so it waits for the bus
-      // side's own answer instead.
+      // side's own answer or drop instead. An acknowledge seen together with
+      // a drop wins, since its answer is complete.
       ApbWait: begin
         if (ack_sync) begin
           cross_req_d = 1'b0;
@@ -125,7 +146,7 @@ module cpn_apb_if
           pslverr_d = bus_answer.err;
           prdata_d = bus_answer.err ? '0 : bus_answer.rdata;
           apb_state_d = ApbDone;
-        end else if (bus_reset_sync && req_clean) begin
+        end else if (drop_sync || (bus_reset_sync && req_clean)) begin
           cross_req_d = 1'b0;
           pready_d = 1'b1;
           pslverr_d = 1'b1;
@@ -175,15 +196,14 @@ module cpn_apb_if
 
   // bus side
   cpn_cross_responder #(
-      .SyncStages(SyncStages),
-      .DropStale (1'b0)
+      .SyncStages(SyncStages)
   ) u_responder (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cross_req_i   (cross_req_q),
       .cross_fields_i(hold_req_q),
       .ack_o         (bus_ack),
-      .drop_o        (),
+      .drop_o        (bus_drop),
       .busy_o        (bus_busy),
       .answer_o      (bus_answer),
       .req_o         (req_o),
@@ -210,10 +230,11 @@ module cpn_apb_if
 
   `CPN_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i, pclk_i, presetn_i)
   `CPN_ASSERT(ApbReadyOneCycle, pready_o |=> !pready_o, pclk_i, presetn_i)
-  `CPN_ASSERT(ApbReqRiseWhenFree, $rose(cross_req_q) |-> $past(!ack_sync && !busy_sync), pclk_i,
-              presetn_i)
+  `CPN_ASSERT(ApbReqRiseWhenFree, $rose(cross_req_q) |-> $past
+                                  (!ack_sync && !drop_sync && !busy_sync), pclk_i, presetn_i)
   `CPN_ASSERT(ApbReqFallOnAnswer, $fell(cross_req_q) && !preset_recent_q |-> $past
-                                  (ack_sync || (bus_reset_sync && req_clean)), pclk_i, presetn_i)
+                                  (ack_sync || drop_sync || (bus_reset_sync && req_clean)), pclk_i,
+              presetn_i)
   `CPN_ASSERT(ApbHoldStable, cross_req_q && $past(cross_req_q) |-> $stable(hold_req_q), pclk_i,
               presetn_i)
 

@@ -60,8 +60,7 @@ module cpn_tap_if
   // edge only once the crossing is idle again and the flag has been seen. An
   // access that was waiting is ended on the first tck edges that see it.
   cpn_cross_status #(
-      .SyncStages(SyncStages),
-      .DropStale (1'b1)
+      .SyncStages(SyncStages)
   ) u_status (
       .clk_i           (tck_i),
       .rst_ni          (trst_ni),
@@ -147,8 +146,7 @@ module cpn_tap_if
 
   // bus side
   cpn_cross_responder #(
-      .SyncStages(SyncStages),
-      .DropStale (1'b1)
+      .SyncStages(SyncStages)
   ) u_responder (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
