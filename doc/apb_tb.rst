@@ -94,6 +94,9 @@ every register, and applies these rules.
      - any
      - no error, no register changes
 
+In every test the request fields must hold still while the bus side issues
+them, because they cross without a synchronizer.
+
 Whether the bus domain saw a pulse shorter than a ``clk_i`` period is read
 from ``WIDTH``. It then must be either all reset or all unchanged, and a write
 answered with ``PSLVERR`` must not have been performed.
@@ -157,6 +160,19 @@ Tests
      - every access in the reset ends with ``PSLVERR`` in its first access
        cycle, none is performed, no stream word is taken during the reset and
        one is taken after it
+   * - ``answered_read_bus_reset``
+     - a read of ``IRQ_EN`` or ``CORE_SETTLE`` answered by the bus side, then
+       ``rst_ni`` low for 5 to 25 ns from 0.3 to 5 ns after the ``pclk_i``
+       edge that took the acknowledge, 24 cases
+     - the read returns the register's value without ``PSLVERR``, at least
+       half of the cases meet a refusal of the request after the reset, and
+       the answer word holds still meanwhile (an assertion of the design)
+   * - ``short_apb_reset``
+     - ``presetn_i`` low for 0.2 to 1.7 ns up to 2.4 ns after the request of
+       a write rises, then a write in the first ``pclk_i`` cycle after it,
+       200 cases
+     - the cut write is performed or not, and the next write is served and
+       performed
 
 Running
 -------
