@@ -410,9 +410,9 @@ its end marker sticks. A refusal is the exception: it sets the flag in every
 cycle in which it holds, as described next.
 
 A core refused its test permit must not read as a pass. ``fail_o`` is also set
-two cycles after any cycle in which the node's refusal (``refuse_i``, or the
-owner is Lbist) is high while the pending set or the active set names the
-core (valid, with a mode other than off). The node
+two cycles after any cycle in which the node's refusal (the refusal taken
+from ``refuse_i``, or the owner is Lbist) is high while the pending set or the
+active set names the core (valid, with a mode other than off). The node
 holds the applying header until the permit is granted or refused, so the
 pending set names the core whenever a refusal arrives.
 
@@ -422,9 +422,21 @@ Tile-controller outputs
 The slice is drained when the node is idle, the sequencer is in Idle with no
 response owed, and no capture request is up.
 
-The node receives the permit through the owner register. Its grant is
-``grant_i`` while the owner is Stream, and its refusal is ``refuse_i`` or an
-owner of Lbist, so a layout cannot activate the core during an LBIST run.
+The slice takes ``grant_i`` and ``refuse_i`` as answers to its request only
+while ``test_req_o`` is high and was high in the cycle before, and masks them
+otherwise. The tile controller's answer lags the request by two cycles (see
+Tile control, Test sequence), so when the request falls and soon rises again,
+as when the core joins again right after its last test drained, the grant or
+refusal of that last test can still be high at the start of the new request.
+The mask keeps the node's stage A holding the applying header until the
+controller has restored the tile and answered the new request, and it keeps
+such a stale answer from the refusal flag above, from the loss of the permit
+below and from the LBIST controller. A real answer reaches the slice two cycles
+after the request rises at the earliest, so the mask never delays one.
+
+The node receives the permit through the owner register. Its grant is the
+taken grant while the owner is Stream, and its refusal is the taken refusal or
+an owner of Lbist, so a layout cannot activate the core during an LBIST run.
 
 .. list-table:: Outputs to the tile controller
    :header-rows: 1
@@ -500,6 +512,12 @@ Assertions
      - a word or response offered and not taken stays unchanged
    * - ``SeqIdleNoShiftWord``
      - outside LBIST, no shift word reaches the sequencer in Idle
+   * - ``SliceGrantOfRequest``, ``SliceRefusalOfRequest``
+     - a grant or refusal is taken only while the request is high, and only
+       if it was low in an earlier cycle of the same request
+   * - ``SliceJoinGranted``
+     - the core becomes active in the node's active set only after a cycle
+       with a taken grant, under the owner Stream
 
 The checks of ownership, the LBIST run and the MISR are listed in the Logic
 BIST document, and those of the log in the Diagnosis document.

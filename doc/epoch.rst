@@ -115,9 +115,13 @@ A core is newly active at a DATA header with verdict apply when its mode in the
 new active set is not off and it was off in the old one. Its tile controller starts the drain and isolation handshakes
 as soon as a pending set names the core, so the permit is normally granted
 before the DATA header arrives. Stage A of the node holds the applying header
-until the tile controller has granted or refused the permit. Every node holds
-at the same header, because the header passes the nodes in order, so the
-layout still changes at the same frame for all nodes.
+until the tile controller has granted or refused the permit for the core's
+current test request. A grant or refusal that is still high from the core's
+previous test does not count, as when the core joins again while its tile is
+still being released, and the header then waits until the controller has
+restored the tile and answered the new request (see Core slice, Tile-controller
+outputs). Every node holds at the same header, because the header passes the
+nodes in order, so the layout still changes at the same frame for all nodes.
 
 A refused core is off for the whole epoch. Its node passes its field bits
 unchanged, the core's refused error and sticky fail flag are set, and the

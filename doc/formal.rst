@@ -319,6 +319,11 @@ reset.
    * - capture state
      - outside a bus reset, the sequencer's capture request is high exactly
        while the sequencer is in its capture state
+   * - answer of the current request
+     - a grant seen while the test request was also high in the cycle before
+       comes after the controller went to Drain within that request, and such
+       a refusal after the refusal flag was set within it, so the core slice
+       takes no answer of an earlier request
    * - waits end
      - a handshake wait that has lasted more than its timeout has seen its
        timeout pulse, and a timeout pulse comes only during a wait
@@ -327,11 +332,13 @@ reset.
        most ``2T + 3`` cycles, where ``T`` is the OCC timeout
    * - test request answered
      - outside a reset of the controller, a test request waits at most
-       ``S + 3R + 2I + 2D + 32`` cycles for ``grant_o`` or ``refuse_o``, where
+       ``S + 3R + 2I + 2D + 32`` cycles for ``grant_o`` or ``refuse_o``, counted
+       as the core slice takes them (with the request also high in the cycle
+       before), where
        ``S`` is the settle time and ``R``, ``I`` and ``D`` are the tile reset,
        isolation and drain timeouts
 
-The first four properties form the ``rules`` task and the next two the
+The first five properties form the ``rules`` task and the next two the
 ``progress`` task. The last is checked in two environments. In the
 ``answer`` task each acknowledge may change only toward the request the far
 side saw in the cycle before, or never again, so it may stay high from before

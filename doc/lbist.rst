@@ -51,11 +51,12 @@ pulses ``lbist_refused_o`` one cycle later and changes nothing else. A start
 pulse while the owner is Lbist has no effect, because the register file
 refuses writes to a core's LBIST registers unless the core is idle.
 
-While the owner is Lbist the node sees a refusal (``refuse_i`` is the tile
-controller's refusal OR owner Lbist) and never a grant (``grant_i`` is the tile
-controller's grant AND owner Stream). A layout that activates the core during
-a run is therefore applied with the core off for its whole epoch, and the core's
-sticky fail flag is set as for any refusal. The run is not disturbed.
+While the owner is Lbist the node sees a refusal (its ``refuse_i`` is the
+refusal taken from the tile controller OR owner Lbist) and never a grant (its
+``grant_i`` is the taken grant AND owner Stream). A layout that activates the
+core during a run is therefore applied with the core off for its whole epoch,
+and the core's sticky fail flag is set as for any refusal. The run is not
+disturbed.
 
 The slice requests a test from its tile controller while the stream claims the
 core or the owner is Lbist. The tile controller drains, isolates and grants for
@@ -92,9 +93,10 @@ pulse to done.
 An accepted start clears the MISR and raises ``lbist_busy_o`` in the next
 cycle. The run then proceeds as follows.
 
-#. The slice waits for the tile controller's grant. In the cycle after the
-   grant is seen, the ring is loaded with ``lbist_seed_i`` and the compactor's
-   active mask with ``lbist_mask_i``.
+#. The slice waits for the tile controller's grant, taken only once the
+   request has been high for two cycles (see Core slice, Tile-controller
+   outputs). In the cycle after the grant is seen, the ring is loaded with
+   ``lbist_seed_i`` and the compactor's active mask with ``lbist_mask_i``.
 #. Unload 0 shifts 32 times. Each shift steps the ring once with all channel
    bits zero (the ring step of the Per-core bit streams document), loads the
    phase shifter outputs of the new ring state into the chains and takes one

@@ -162,6 +162,14 @@ If ``test_req_i`` falls before the permit, the controller releases what it
 has raised (isolation first, then drain) without a tile reset, because the
 tile has seen no scan activity.
 
+``grant_o`` and ``refuse_o`` are registered from the step and the refusal
+flag, so they lag ``test_req_i`` by two cycles. Either can be high in the
+cycle in which the request falls and in the cycle after, and therefore in the
+first cycle of a new request that rises after a single low cycle. A grant or
+refusal seen while ``test_req_i`` is high and was high in the cycle before
+always belongs to that request, and the core slice takes no other (see Core
+slice, Tile-controller outputs).
+
 Phase
 -----
 

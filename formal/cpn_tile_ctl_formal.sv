@@ -235,7 +235,25 @@ module cpn_tile_ctl_formal
     end
   end
 
-  // cycles that the current test request has waited for a grant or refusal
+  // Whether the controller has gone to Drain, or refused, within the current
+  // test request. Drain and the refusal flag each imply the request in the
+  // cycle before, so the run starts there.
+  logic drain_run_q;
+  logic refused_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_tile_n) begin
+    if (!rst_tile_n) begin
+      drain_run_q   <= 1'b0;
+      refused_run_q <= 1'b0;
+    end else begin
+      drain_run_q   <= test_req_i & (drain_run_q | (u_tile.state_q == 4'd2));
+      refused_run_q <= test_req_i & (refused_run_q | u_tile.refused_q);
+    end
+  end
+
+  // cycles that the current test request has waited for a grant or refusal,
+  // counted as the slice takes them, once the request has been up for a cycle
+  logic              test_req_q;
   logic [CountW-1:0] answer_wait_q;
   logic [CountW-1:0] answer_bound;
 
@@ -246,7 +264,7 @@ module cpn_tile_ctl_formal
   always_ff @(posedge clk_i or negedge rst_tile_n) begin
     if (!rst_tile_n) begin
       answer_wait_q <= '0;
-    end else if (!test_req_i || grant || refuse) begin
+    end else if (!test_req_i || (test_req_q && (grant || refuse))) begin
       answer_wait_q <= '0;
     end else if (answer_wait_q != '1) begin
       answer_wait_q <= answer_wait_q + 1'b1;
@@ -267,6 +285,7 @@ module cpn_tile_ctl_formal
 
   always @(posedge clk_i) begin
     started_q <= 1'b1;
+    test_req_q <= test_req_i;
     port_req_q <= port_req;
     ack_in_q <= ack_in;
     ack_seen_q <= ack_seen;
@@ -334,6 +353,9 @@ module cpn_tile_ctl_formal
       assert (!scan_en_q || iso_req);
       assert (!occ_req || iso_req);
       assert (!rst_bus_n || capture_req == (u_seq.state_q == 3'd4));
+      // a grant or refusal seen a cycle into the request belongs to it
+      assert (!(grant && test_req_q) || drain_run_q);
+      assert (!(refuse && test_req_q) || refused_run_q);
       assert (!port_rise[3] || ack_seen_q[1]);
       for (int h = 0; h < Handshakes; h++) begin
         assert (!port_rise[h] || !ack_seen_q[h]);
@@ -366,6 +388,10 @@ module cpn_tile_ctl_formal
     $rose(occ_req) |-> $past(ack_seen[1]));
   TcCaptureStateSva: assert property (@(posedge clk_i) disable iff (unchecked || rst_bus_n !== 1'b1)
     capture_req == (u_seq.state_q == 3'd4));
+  TcGrantOfRequestSva: assert property (@(posedge clk_i) disable iff (untimed)
+    grant && test_req_q |-> drain_run_q);
+  TcRefusalOfRequestSva: assert property (@(posedge clk_i) disable iff (untimed)
+    refuse && test_req_q |-> refused_run_q);
 
   for (genvar h = 0; h < Handshakes; h++) begin : g_sva
     TcPortNoRiseOnAckSva: assert property (@(posedge clk_i) disable iff (unchecked)

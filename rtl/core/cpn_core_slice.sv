@@ -83,6 +83,10 @@ module cpn_core_slice
   logic                        scan_lost;
   logic                        node_refuse;
   logic                        node_idle;
+  logic                        test_req_q;
+  logic                        test_req_steady_q;
+  logic                        tile_grant;
+  logic                        tile_refuse;
 
   cpn_node #(
       .NodeId(NodeId)
@@ -136,10 +140,17 @@ module cpn_core_slice
   assign lbist_owned = owner == OwnerLbist;
   assign owner_o = owner;
 
+  // The tile controller's grant and refusal lag the request by two cycles,
+  // so after the request falls and rises again they can still belong to the
+  // test before. They count only once the request has been up for this cycle
+  // and the last.
+  assign tile_grant = grant_i && test_req_steady_q;
+  assign tile_refuse = refuse_i && test_req_steady_q;
+
   // A layout that would activate the core while lbist owns it is refused
   // for its whole epoch.
-  assign node_grant = grant_i && (owner == OwnerStream);
-  assign node_refuse = refuse_i || lbist_owned;
+  assign node_grant = tile_grant && (owner == OwnerStream);
+  assign node_refuse = tile_refuse || lbist_owned;
 
   // lbist run
   core_word_t             lbist_word;
@@ -162,9 +173,8 @@ module cpn_core_slice
       .start_i       (lbist_accept),
       .patterns_i    (lbist_patterns_i),
       .expected_i    (lbist_expected_i),
-      .test_req_i    (test_req_o),
-      .grant_i       (grant_i),
-      .refuse_i      (refuse_i),
+      .grant_i       (tile_grant),
+      .refuse_i      (tile_refuse),
       .capture_err_i (capture_err_i || seq_error),
       .word_o        (lbist_word),
       .word_valid_o  (lbist_word_valid),
@@ -341,8 +351,6 @@ module cpn_core_slice
   );
 
   // test request
-  logic test_req_q;
-
   assign names_core = (pending_o.valid && (pending_o.mode != ModeOff)) ||
       (active_o.valid && (active_o.mode != ModeOff));
   assign drained = node_idle && seq_idle && !capture_req_o;
@@ -392,8 +400,10 @@ module cpn_core_slice
   always_ff @(posedge clk_i or negedge rst_sync_ni) begin
     if (!rst_sync_ni) begin
       test_req_q <= 1'b0;
+      test_req_steady_q <= 1'b0;
     end else begin
       test_req_q <= stream_claim || lbist_owned;
+      test_req_steady_q <= test_req_q && (stream_claim || lbist_owned);
     end
   end
 
@@ -413,9 +423,13 @@ module cpn_core_slice
   logic [  OwedW-1:0] owed_q;
   logic               word_take;
   logic               owner_stream;
+  logic               active_on;
+  logic               grant_low_seen_q;
+  logic               refuse_low_seen_q;
 
   assign word_take = word_valid && word_ready && !word.last;
   assign owner_stream = owner == OwnerStream;
+  assign active_on = active_o.valid && (active_o.mode != ModeOff);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,6 +439,8 @@ module cpn_core_slice
       enable_settle_q <= '0;
       disable_settle_q <= '0;
       owed_q <= '0;
+      grant_low_seen_q <= 1'b0;
+      refuse_low_seen_q <= 1'b0;
     end else begin
       if (!scan_active_o) begin
         enable_run_q <= '0;
@@ -449,6 +465,10 @@ module cpn_core_slice
         disable_settle_q <= settle_last_q;
       end
       owed_q <= owed_q + OwedW'(word_take) - OwedW'(resp_taken);
+
+      // An answer that was low at some point of the request was given to it.
+      grant_low_seen_q <= test_req_o && (grant_low_seen_q || !grant_i);
+      refuse_low_seen_q <= test_req_o && (refuse_low_seen_q || !refuse_i);
     end
   end
   /* verilator coverage_on */
@@ -487,5 +507,12 @@ module cpn_core_slice
   `CPN_ASSERT(SliceLbistShiftGranted, shift_o && lbist_owned |-> $past(grant_i), clk_i, rst_ni)
   `CPN_ASSERT(SliceSignatureInLbist, result_signature |-> lbist_owned && lbist_busy, clk_i, rst_ni)
   `CPN_ASSERT(SliceSignatureAfterFirstUnload, tag_signature |-> $past(lbist_compact), clk_i, rst_ni)
+
+  // permit of the current request
+  `CPN_ASSERT(SliceGrantOfRequest, tile_grant |-> test_req_o && grant_low_seen_q, clk_i, rst_ni)
+  `CPN_ASSERT(SliceRefusalOfRequest, tile_refuse |-> test_req_o && refuse_low_seen_q, clk_i,
+              rst_ni)
+  `CPN_ASSERT(SliceJoinGranted, $rose(active_on) |-> $past(node_grant && grant_low_seen_q), clk_i,
+              rst_ni)
 
 endmodule

@@ -11,7 +11,6 @@ module cpn_lbist_ctl
     input logic [      MisrW-1:0] expected_i,
 
     // tile controller
-    input logic test_req_i,
     input logic grant_i,
     input logic refuse_i,
     input logic capture_err_i,
@@ -52,7 +51,6 @@ module cpn_lbist_ctl
   logic                     done_q;
   logic                     pass_q;
   logic                     take;
-  logic                     requested_q;
   logic                     granted;
   logic                     refused;
   logic                     last_shift;
@@ -60,11 +58,8 @@ module cpn_lbist_ctl
 
   assign take = word_valid_o && word_ready_i;
 
-  // The permit is read only after the request has been up for a full cycle,
-  // so a grant or refusal still held from a test that has just ended is not
-  // taken for an answer to this run.
-  assign granted = (state_q == StRequest) && requested_q && grant_i;
-  assign refused = (state_q == StRequest) && requested_q && refuse_i && !grant_i;
+  assign granted = (state_q == StRequest) && grant_i;
+  assign refused = (state_q == StRequest) && refuse_i && !grant_i;
   assign last_shift = shift_q == ShiftCountW'(ShiftWords - 1);
   assign final_unload = unload_q == patterns_i;
 
@@ -131,13 +126,11 @@ module cpn_lbist_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
-      requested_q <= 1'b0;
       shift_q <= '0;
       unload_q <= '0;
       failed_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      requested_q <= (state_q == StRequest) && test_req_i;
       if (start_i && (state_q == StIdle)) begin
         shift_q  <= '0;
         unload_q <= '0;
@@ -178,8 +171,7 @@ module cpn_lbist_ctl
   assign done_o = done_q;
   assign pass_o = pass_q;
 
-  `CPN_ASSERT(LbistRunAfterGrant, $rose(state_q == StRun) |-> $past(requested_q && grant_i), clk_i,
-              rst_ni)
+  `CPN_ASSERT(LbistRunAfterGrant, $rose(state_q == StRun) |-> $past(grant_i), clk_i, rst_ni)
   `CPN_ASSERT(LbistWordHold, word_valid_o && !word_ready_i |=> word_valid_o && $stable(word_o)
                              && $stable({word_compact_o, word_final_o}), clk_i, rst_ni)
   `CPN_ASSERT(LbistStartWhenIdle, start_i |-> state_q == StIdle, clk_i, rst_ni)
