@@ -67,7 +67,9 @@ Ports
      - out
      - 1
      - a run is in progress (``STATUS.BUSY``). When low, the stream output is
-       between packets and no word of a run is outstanding.
+       between packets. Words of a run whose return wait ended in error can
+       still be in the network, and the next run does not count them (see
+       Return checking).
    * - ``tile_idle_i``
      - in
      - ``NumTiles``
@@ -259,10 +261,11 @@ holds at most 4,095 commands: fetching command 4,095 is a format error.
 
 ``POLL``
   reads ``ADDR`` until ``(read & mask) == (expected & mask)``. Each read starts
-  after the answer to the previous one. When a read mismatches and at least
-  ``POLL_TIMEOUT`` cycles have passed since the first read of the command
-  began, the run ends with the command's verdict as for ``CHECK``, and the
-  last value read is logged. At least one read is made.
+  after the answer to the previous one. A read that mismatches ends the run
+  when its answer comes ``POLL_TIMEOUT`` or more cycles after the setup cycle
+  of the command's first read. The answer is the access cycle with
+  ``m_pready_i`` high. The run then ends with the command's verdict as for
+  ``CHECK``, and the last value read is logged. At least one read is made.
 
 ``WAIT``
   waits ``TICKS`` prescaler ticks (see Scheduling). ``TICKS`` zero does not
@@ -279,8 +282,8 @@ A run tests exactly one tile. It goes through these steps:
 
 #. Run start. The register values that a run uses (``PROG`` of the tile,
    ``TILE_STRIDE``, ``EPOCH_ADDR``, ``RETURN_TIMEOUT``, ``POLL_TIMEOUT`` and
-   ``APB_TIMEOUT``) are taken. An APB read of ``EPOCH_ADDR`` (never relative)
-   gives the network's epochs.
+   ``APB_TIMEOUT``) are taken, and the run number advances. An APB read of
+   ``EPOCH_ADDR`` (never relative) gives the network's epochs.
 #. Reset sequence. The block sends a SYNC word, a CONFIG packet with no
    records and the next stream epoch, and a DATA packet with no frames in
    that epoch, then waits for these three packets to return as for a
@@ -295,8 +298,10 @@ A run that ends in error goes through the error sequence before its result
 run, except ``PRESCALE`` and ``GRACE``, which act at the next tick, and the
 register bits that clear flags.
 
-The reset sequence is, word for word, with ``E`` the epoch and check codes
-as in the stream specification:
+The run number is 16 bits wide. It is 1 for the first run after reset and
+advances by one at each run start, from 65,535 back to 1, so it is never
+zero. The reset sequence is, word for word, with ``E`` the epoch, ``R`` the
+run number and check codes as in the stream specification:
 
 .. list-table:: Reset sequence
    :header-rows: 1
@@ -308,7 +313,7 @@ as in the stream specification:
    * - CONFIG header
      - type 1, epoch ``E``, record count 0
    * - global word
-     - ``0x00000000``
+     - ``R`` in bits 31:16, zero elsewhere (a frame length field of 0)
    * - CONFIG CRC
      - CRC-32 over the header and the global word
    * - DATA header
@@ -358,7 +363,9 @@ A header that fails one of these is not sent. Otherwise the epoch is
 replaced, the check code is recomputed, and the header is sent. Reserved
 header bits are sent as stored.
 
-The CONFIG global word is sent unchanged. With the command's ``RETARGET``
+The CONFIG global word is sent unchanged. A stored global word whose bits
+31:16 are not zero is a format error, and the word is not sent, because these
+bits carry the run number of the reset sequence. With the command's ``RETARGET``
 flag a record's node field (bits 31:27) is replaced by the run's tile
 number. Without it, a record whose node field is not the run's tile is a
 format error, and the record is not sent. The rewriter computes the CRC of
@@ -388,12 +395,34 @@ error and its packet is completed the same way.
 Return checking
 ---------------
 
-The return checker is always ready. It frames the network's egress stream
-from its headers, checks every header check code, every CONFIG CRC and every
-DATA frame CRC, and counts the returned SYNC words, CONFIG packets and DATA
-packets. The rewriter counts the packets it sends the same way, as each
-packet's first word leaves. After a bad check code or an unknown type the
-checker discards words until the next SYNC word.
+The network returns the words it takes in the same order. It adds none, but
+it drops a stale DATA packet and every word after a header error up to the
+next SYNC word, so words of an earlier run whose wait ended in error can
+still come back during a later run. A run's returned stream therefore starts
+at its marker: a SYNC word followed at once by a CONFIG header with a record
+count of 0 and a global word whose bits 31:16 hold the run's number. Only
+the reset sequences of the run itself send such a packet, so every word that
+returns before the marker belongs to an earlier run. Such words restart the
+timer below and are otherwise ignored. They are neither checked nor counted.
+Words of an earlier run are taken for the marker only when that run started
+65,535 runs before or before a reset of the scheduler, or when the payload of
+one of its DATA packets holds the three marker words in a row.
+
+As in the network's own SYNC search, every SYNC word before the marker that
+does not complete a marker starts a new one, also when it follows another
+SYNC word or stands in the place of a global word. A CONFIG header whose
+check code fails is not a marker header. The marker is complete at its global
+word, so a marker whose CONFIG CRC fails is still the marker, and the bad CRC
+is a return fault of the run. The marker's own words count as returned after
+the marker in the outcome table below.
+
+The return checker is always ready. From the marker on, it frames the
+network's egress stream from its headers, checks every header check code,
+every CONFIG CRC and every DATA frame CRC, and counts the returned SYNC
+words, CONFIG packets and DATA packets. The marker's own SYNC word and CONFIG
+packet are the first it counts. The rewriter counts the packets it sends the
+same way, as each packet's first word leaves. After a bad check code or an
+unknown type the checker discards words until the next SYNC word.
 
 A ``STREAM`` command and the reset sequence end their wait as follows:
 
@@ -403,7 +432,7 @@ A ``STREAM`` command and the reset sequence end their wait as follows:
    * - Condition
      - Outcome
    * - a bad check code, a bad CRC or a framing error was seen since the
-       command began
+       command began and after the marker
      - error ``RETURN_CRC``, when the wait begins, or at once when the fault
        is seen during the wait
    * - more packets of one kind returned than sent since the run began
@@ -412,9 +441,9 @@ A ``STREAM`` command and the reset sequence end their wait as follows:
    * - every count equal
      - the wait ends and the run goes on
    * - ``RETURN_TIMEOUT`` cycles with no returned word while waiting, and a
-       word returned since the command began
+       word returned since the command began and after the marker
      - error ``RETURN_MISSING``
-   * - the same, with no word returned since the command began
+   * - the same, with no such word
      - error ``RETURN_TIMEOUT``
 
 The timer starts when the last word of the command has been sent and
@@ -568,7 +597,9 @@ error goes through the error sequence:
    SYNC after a header error.
 #. The block waits until the return checker has seen as many packets of each
    kind as were sent since the run began, or until ``RETURN_TIMEOUT`` cycles
-   pass with no returned word. Return faults are ignored in this wait.
+   pass with no returned word. Return faults are ignored in this wait. The
+   reset sequence of this step carries the same run number, so when the
+   run's first marker was lost, its marker starts the count.
 
 The result is then written with the first error of the run.
 

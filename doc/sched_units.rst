@@ -88,7 +88,9 @@ Command unit (``cpn_sched_cmd``)
 It takes a pick, runs the run sequence of the interface specification and
 gives ``result_valid_o`` as a pulse at the end. ``busy_o`` is high from the
 pick to the result pulse, inclusive. It latches the run's register values at
-the pick.
+the pick and advances the run number there. ``run_o`` holds the run number
+from the cycle after the pick to the next pick, for the rewriter and the
+return checker.
 
 It fetches commands through the read DMA: one request of one word for the
 first word of a command, then one request for its further words.
@@ -105,14 +107,21 @@ when the operation is complete and every word of it has been accepted at
 ``out_ready_i``, with ``rw_status_i`` giving the first error and its flash
 address.
 
-Towards the return checker ``rc_clear_o`` is a pulse at run start that
-zeroes every count. ``rc_start_o`` is a pulse when a ``STREAM`` or reset
-sequence begins. ``rc_wait_o`` is a pulse when the rewriter is done and the
-wait begins. ``rc_drain_o`` is a level during the wait of the error sequence.
+Towards the return checker ``rc_clear_o`` is a pulse at run start, in the
+cycle after the pick, that zeroes every count and restarts the marker search.
+``rc_start_o`` is a pulse when a ``STREAM`` or reset sequence begins.
+``rc_wait_o`` is a pulse when the rewriter is done and the wait begins. ``rc_drain_o`` is a level during the wait of the error sequence.
 ``rc_done_i`` is a pulse with ``rc_status_i`` that ends the wait.
 
 After an error with the DMA active it pulses ``dma_abort_o`` and waits for
 ``dma_idle_i`` before the next request.
+
+The ``POLL`` time is loaded with ``POLL_TIMEOUT`` at the end of the setup
+cycle of the command's first read (the cycle after the APB master takes the
+request) and then counts down by one per cycle, stopping at zero. It is
+sampled in the cycle of ``apb_rsp_valid_i``, one cycle after the answer,
+where zero means that the answer came ``POLL_TIMEOUT`` or more cycles after
+the setup cycle.
 
 Read DMA (``cpn_sched_dma``)
 ----------------------------
@@ -139,7 +148,9 @@ Rewriter (``cpn_sched_rewrite``)
 It parses, checks and rewrites the words of a ``STREAM`` as the interface
 specification describes, generates the reset sequence and the filler, and
 drives the stream output through a skid buffer. It allocates epochs and
-keeps the epoch map, both set up by ``start_i``. ``sent_o`` carries a pulse
+keeps the epoch map, both set up by ``start_i``. ``run_i`` is the run number,
+which must be stable from ``start_i`` to the end of the run. It is sent in
+bits 31:16 of the reset sequence's global word. ``sent_o`` carries a pulse
 per kind when the first word of a packet is accepted at ``out_ready_i``. When
 it finds an error it takes no further words, completes the open packet, and
 reports done.
@@ -148,8 +159,11 @@ Return checker (``cpn_sched_return``)
 -------------------------------------
 
 It frames and checks the egress stream as the interface specification
-describes and compares its counts with the ``sent_i`` pulses. The return
-timer and the outcome table of the interface specification are its own.
+describes and compares its counts with the ``sent_i`` pulses. After
+``clear_i`` it searches for the marker of the run in ``run_i`` and frames
+nothing else. The marker is taken at its global word, where the SYNC word and
+the CONFIG packet are counted in the same cycle. The return timer and the
+outcome table of the interface specification are its own.
 With ``drain_i`` the wait ends only on equal counts or on the timeout, and
 the status is then ignored by the command unit.
 

@@ -1,10 +1,11 @@
 // Images are short and their headers valid by assumption, so no word is
 // dropped and output word j stands for image word j. The errors left free are
-// a record for another tile, a stored CONFIG CRC and a stored frame CRC that
-// fail, an abort and an image that ends inside a packet. The image words are
-// built from a few free fields: a header from its type, epoch and sizes, a
-// global, record or payload word from the bits of FreeMask over Pattern,
-// and a CRC word from a whole free word. This keeps the check codes and CRCs
+// a global word with bits 31:16 set, a record for another tile, a stored
+// CONFIG CRC and a stored frame CRC that fail, an abort and an image that ends
+// inside a packet. The image words are built from a few free fields: a header
+// from its type, epoch and sizes, a global, record or payload word from the
+// bits of FreeMask over Pattern, and a CRC word from a whole free word. A
+// global word keeps the upper half of Pattern only when its bit 27 is set. This keeps the check codes and CRCs
 // small enough for the solver.
 module cpn_sched_rewrite_formal
   import cpn_pkg::*;
@@ -22,6 +23,7 @@ module cpn_sched_rewrite_formal
 
   input logic                  start_i,
   input logic [TileIdW-1:0]    tile_i,
+  input logic [RunNumberW-1:0] run_i,
   input logic [WordW-1:0]      epoch_i,
   input logic                  cmd_valid_i,
   input logic                  cmd_retarget_i,
@@ -66,6 +68,7 @@ module cpn_sched_rewrite_formal
   logic [WordW-1:0] header_word;
   logic [WordW-1:0] header_fields;
   logic             in_at_header;
+  logic             in_at_global;
   logic             in_at_crc;
 
   always_comb begin
@@ -88,6 +91,8 @@ module cpn_sched_rewrite_formal
       word_data_i = header_sync_i ? SyncWord : header_word;
     end else if (in_at_crc) begin
       word_data_i = word_free_i;
+    end else if (in_at_global && !word_free_i[NodeLsb]) begin
+      word_data_i = ((Pattern & ~FreeMask) | (word_free_i & FreeMask)) & 32'h0000_FFFF;
     end else begin
       word_data_i = (Pattern & ~FreeMask) | (word_free_i & FreeMask);
     end
@@ -101,6 +106,7 @@ module cpn_sched_rewrite_formal
     .rst_ni      (rst_ni),
     .start_i     (start_i),
     .tile_i      (tile_i),
+    .run_i       (run_i),
     .epoch_i     (epoch_i),
     .cmd_valid_i (cmd_valid_i),
     .cmd_i       (cmd),
@@ -146,6 +152,7 @@ module cpn_sched_rewrite_formal
     .data_crc_o(in_data_crc),
     .good_crc_o(in_good_crc),
     .at_header_o(in_at_header),
+    .at_global_o(in_at_global),
     .at_crc_o  (in_at_crc)
   );
 
@@ -160,6 +167,7 @@ module cpn_sched_rewrite_formal
     .data_crc_o(out_data_crc),
     .good_crc_o(out_good_crc),
     .at_header_o(),
+    .at_global_o(),
     .at_crc_o  ()
   );
 
@@ -175,8 +183,10 @@ module cpn_sched_rewrite_formal
   logic                fill;
   logic                failed_here;
 
-  // the first failing word: a record for another tile or a stored crc
-  assign in_error = (in_record && !retarget_q && word_data_i[WordW-1:NodeLsb] != tile_q) ||
+  // the first failing word: a global word with its upper half set, a record
+  // for another tile or a stored crc
+  assign in_error = (in_kind == BeatConfig && !in_record && word_data_i[WordW-1:16] != '0) ||
+                    (in_record && !retarget_q && word_data_i[WordW-1:NodeLsb] != tile_q) ||
                     (in_kind == BeatCrc && word_data_i != in_good_crc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -16,6 +16,7 @@ module cpn_sched_rewrite_formal_framer
   output logic             data_crc_o,
   output logic [WordW-1:0] good_crc_o,
   output logic             at_header_o,
+  output logic             at_global_o,
   output logic             at_crc_o
 );
 
@@ -73,6 +74,7 @@ module cpn_sched_rewrite_formal_framer
 
   assign good_crc_o = ~crc_q;
   assign at_header_o = (part_q == PartIdle);
+  assign at_global_o = (part_q == PartGlobal);
   assign at_crc_o = (part_q == PartCfgCrc) || (part_q == PartDataCrc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

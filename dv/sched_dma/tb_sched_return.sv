@@ -1,6 +1,7 @@
 // Return checker bench. The bench sends packets with their sent pulses,
-// passes them through a network stand-in of fixed latency with programmable
-// faults, and checks the outcome of every wait against the outcome table.
+// passes them through an in-order network stand-in with programmable latency
+// and faults, and checks the outcome of every wait against the outcome table.
+// Words of an earlier run can be put ahead of a run's own returns.
 module tb_sched_return
   import cpn_sched_pkg::*;
 #(
@@ -13,6 +14,7 @@ module tb_sched_return
   localparam realtime ClkPeriod = 2.5;
   localparam logic [31:0] Sync = 32'hF4C3_5A96;
   localparam int unsigned Latency = 12;
+  localparam int unsigned SlowLatency = 300;
 
   typedef enum int unsigned {
     FaultNone,
@@ -39,6 +41,7 @@ module tb_sched_return
   logic                      in_valid;
   logic                      in_ready;
   pkt_count_t                sent;
+  logic [RunNumberW-1:0]     run;
   logic                      clear;
   logic                      start;
   logic                      wait_pulse;
@@ -60,6 +63,7 @@ module tb_sched_return
   outcome_t        outcomes[$];
   bit              in_wait;
   bit              wait_with_last;
+  int unsigned     latency;
 
   cpn_sched_return u_return (
     .clk_i     (clk),
@@ -68,6 +72,7 @@ module tb_sched_return
     .in_valid_i(in_valid),
     .in_ready_o(in_ready),
     .sent_i    (sent),
+    .run_i     (run),
     .clear_i   (clear),
     .start_i   (start),
     .wait_i    (wait_pulse),
@@ -140,6 +145,7 @@ module tb_sched_return
   // one packet: words out one a cycle, the sent pulse with the first word,
   // and the returned copy changed by the fault
   task automatic send_packet(logic [31:0] words[$], int unsigned kind, fault_e fault);
+    longint unsigned due;
     logic [31:0] back[$];
     back = words;
     case (fault)
@@ -163,11 +169,12 @@ module tb_sched_return
       end
       @(posedge clk);
     end
+    due = cycle + 64'(latency);
     if (fault != FaultDrop && !blackhole) begin
-      foreach (back[i]) flight.push_back('{back[i], cycle + 64'(Latency)});
+      foreach (back[i]) flight.push_back('{back[i], due});
     end
     if (fault == FaultDuplicate) begin
-      foreach (back[i]) flight.push_back('{back[i], cycle + 64'(Latency)});
+      foreach (back[i]) flight.push_back('{back[i], due});
     end
   endtask
 
@@ -175,16 +182,33 @@ module tb_sched_return
     words = {Sync};
   endfunction
 
-  function automatic void config_packet(ref logic [31:0] words[$], input int unsigned records,
-                                        input bit bad_type);
+  function automatic void config_with_global(ref logic [31:0] words[$],
+                                             input int unsigned records, input bit bad_type,
+                                             input logic [31:0] global_word);
     logic [31:0] crc;
     logic [31:0] header;
     header = {bad_type ? 3'd3 : 3'd1, 4'($urandom_range(7)), 5'(records), 12'h0, 8'h0};
-    words = {with_check(header), 32'(9'($urandom_range(511)))};
+    words = {with_check(header), global_word};
     for (int unsigned r = 0; r < records; r++) words.push_back($urandom());
     crc = 32'hFFFF_FFFF;
     foreach (words[i]) crc = crc_step(crc, words[i]);
     words.push_back(~crc);
+  endfunction
+
+  // stored CONFIG packets have bits 31:16 of the global word clear
+  function automatic void config_packet(ref logic [31:0] words[$], input int unsigned records,
+                                        input bit bad_type);
+    config_with_global(words, records, bad_type, 32'(9'($urandom_range(511))));
+  endfunction
+
+  // the CONFIG packet of a reset sequence, which carries the run number
+  function automatic void marker_packet(ref logic [31:0] words[$],
+                                        input logic [RunNumberW-1:0] number);
+    config_with_global(words, 0, 1'b0, {number, 16'h0000});
+  endfunction
+
+  function automatic logic [RunNumberW-1:0] next_run(logic [RunNumberW-1:0] number);
+    return (number == '1) ? RunNumberW'(1) : number + RunNumberW'(1);
   endfunction
 
   // payload words may equal the SYNC code, which must not count
@@ -205,14 +229,25 @@ module tb_sched_return
   endfunction
 
   // A run starts once the returns of the last one are in. A stray word after
-  // the clear and before the run's SYNC is neither counted nor a fault.
+  // the clear and before the run's marker is neither counted nor a fault.
   task automatic run_start(bit stray);
     while (flight.size() != 0) @(posedge clk);
+    run_start_now();
+    if (stray) flight.push_back('{32'h1234_5678, cycle});
+  endtask
+
+  // a run that starts while words of the last one are still in the network
+  task automatic run_start_now();
     repeat (4) @(posedge clk);
+    run <= next_run(run);
     clear <= 1'b1;
     @(posedge clk);
     clear <= 1'b0;
-    if (stray) flight.push_back('{32'h1234_5678, cycle});
+  endtask
+
+  // words that an earlier run left in the network, never sent by this one
+  task automatic earlier_words(logic [31:0] words[$]);
+    foreach (words[i]) flight.push_back('{words[i], cycle});
   endtask
 
   task automatic command_start();
@@ -223,14 +258,29 @@ module tb_sched_return
 
   // the reset sequence of a run: SYNC, CONFIG with no records, empty DATA
   task automatic reset_sequence(fault_e fault);
+    reset_sequence_at(fault, FaultNone);
+  endtask
+
+  task automatic reset_sequence_at(fault_e config_fault, fault_e data_fault);
     logic [31:0] words[$];
     sync_packet(words);
     send_packet(words, 0, FaultNone);
-    config_packet(words, 0, 1'b0);
-    send_packet(words, 1, fault);
+    marker_packet(words, run);
+    send_packet(words, 1, config_fault);
     data_packet(words, 0, 1);
-    send_packet(words, 2, FaultNone);
+    send_packet(words, 2, data_fault);
   endtask
+
+  // the returned words of a reset sequence of another run
+  function automatic void other_reset(ref logic [31:0] words[$],
+                                      input logic [RunNumberW-1:0] number);
+    logic [31:0] part[$];
+    sync_packet(words);
+    marker_packet(part, number);
+    words = {words, part};
+    data_packet(part, 0, 1);
+    words = {words, part};
+  endfunction
 
   // a command image of random packets, with the fault on one of them
   task automatic image(int unsigned packets, fault_e fault);
@@ -268,6 +318,7 @@ module tb_sched_return
     longint unsigned quiet;
     outcome_t        one;
     began = cycle;
+    // every returned word restarts the timer
     limit = 64'(timeout) + 200;
     sent <= '0;
     if (!in_wait) begin
@@ -278,7 +329,7 @@ module tb_sched_return
     wait_pulse <= 1'b0;
     while (outcomes.size() == 0) begin
       @(posedge clk);
-      if (cycle - began > limit) begin
+      if (cycle - ((last_return > began) ? last_return : began) > limit) begin
         fail($sformatf("%s: no outcome after %0d cycles", what, limit));
         return;
       end
@@ -325,6 +376,8 @@ module tb_sched_return
     outcomes = {};
     in_wait = 1'b0;
     wait_with_last = 1'b0;
+    latency = Latency;
+    run = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "outcomes";
     words = {};
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
@@ -436,6 +489,9 @@ module tb_sched_return
         // neither wrap to an extra packet nor ever show equal counts again
         run_start(1'b0);
         command_start();
+        reset_sequence(FaultNone);
+        expect_outcome(ErrNone, "reset sequence", 1'b0);
+        command_start();
         blackhole = 1'b1;
         sync_packet(words);
         for (int unsigned n = 0; n < 65537; n++) send_packet(words, 0, FaultNone);
@@ -450,6 +506,125 @@ module tb_sched_return
         command_start();
         reset_sequence(FaultNone);
         expect_outcome(ErrNone, "next run", 1'b0);
+      end
+      "marker": begin
+        for (int unsigned round = 0; round < 20; round++) begin
+          logic [31:0] old[$];
+          logic [31:0] part[$];
+
+          // a SYNC word of an earlier run just ahead of the marker
+          run_start(1'b0);
+          earlier_words('{Sync});
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrNone, "sync ahead of the marker", 1'b0);
+          one_command($urandom_range(1, 4), FaultNone, ErrNone, "image after the marker");
+
+          // the reset sequence of another run
+          run_start(1'b0);
+          other_reset(old, run ^ RunNumberW'($urandom_range(1, 65535)));
+          earlier_words(old);
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrNone, "reset sequence of another run", 1'b0);
+
+          // the run's number in a CONFIG packet with a record
+          run_start(1'b0);
+          sync_packet(old);
+          config_with_global(part, 1, 1'b0, {run, 16'h0000});
+          earlier_words({old, part});
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrNone, "run number in a CONFIG with a record", 1'b0);
+
+          // the run's number behind a header that fails its check code
+          run_start(1'b0);
+          other_reset(old, run);
+          old[1] ^= 32'h0001_0000;
+          earlier_words(old);
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrNone, "run number behind a bad check code", 1'b0);
+
+          // a SYNC word in the place of a global word can start the marker
+          run_start(1'b0);
+          earlier_words('{Sync, with_check({3'd1, 4'($urandom_range(7)), 5'd0, 12'h0, 8'h0})});
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrNone, "sync in the place of a global word", 1'b0);
+
+          // the marker's CRC fails: a return fault of the run
+          run_start(1'b0);
+          command_start();
+          reset_sequence(FaultCrc);
+          expect_outcome(ErrReturnCrc, "marker with a bad crc", 1'b0);
+
+          // the marker's header fails: nothing of the run counts
+          run_start(1'b0);
+          command_start();
+          reset_sequence(FaultHeader);
+          expect_outcome(ErrReturnTimeout, "marker with a bad header", 1'b1);
+
+          // the marker returned and the DATA packet did not
+          run_start(1'b0);
+          command_start();
+          reset_sequence_at(FaultNone, FaultDrop);
+          expect_outcome(ErrReturnMissing, "data lost after the marker", 1'b1);
+        end
+      end
+      "earlier": begin
+        for (int unsigned round = 0; round < 10; round++) begin
+          // a run whose reset sequence and error sequence give up while
+          // their six packets are still in the network
+          timeout = ReturnTimeoutW'(10);
+          latency = SlowLatency;
+          run_start(1'b0);
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrReturnTimeout, "slow reset sequence", 1'b1);
+          drain = 1'b1;
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrReturnTimeout, "slow error sequence", 1'b1);
+          drain = 1'b0;
+
+          // the next run loses its own packets while those six come back
+          timeout = ReturnTimeoutW'(400);
+          latency = Latency;
+          run_start_now();
+          blackhole = 1'b1;
+          command_start();
+          reset_sequence(FaultNone);
+          blackhole = 1'b0;
+          expect_outcome(ErrReturnTimeout, "own packets lost behind an earlier run", 1'b1);
+          // its error sequence's marker starts the count, one reset sequence short
+          drain = 1'b1;
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrReturnMissing, "error sequence after a lost marker", 1'b1);
+          drain = 1'b0;
+
+          // the same slow run, then a run whose packets all return behind
+          // those of the slow run
+          timeout = ReturnTimeoutW'(10);
+          latency = SlowLatency;
+          run_start(1'b0);
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrReturnTimeout, "slow reset sequence", 1'b1);
+          drain = 1'b1;
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrReturnTimeout, "slow error sequence", 1'b1);
+          drain = 1'b0;
+          timeout = ReturnTimeoutW'(400);
+          latency = Latency;
+          run_start_now();
+          command_start();
+          reset_sequence(FaultNone);
+          expect_outcome(ErrNone, "own reset sequence behind an earlier run", 1'b0);
+          one_command($urandom_range(1, 4), FaultNone, ErrNone, "image after an earlier run");
+        end
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

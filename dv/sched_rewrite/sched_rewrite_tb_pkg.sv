@@ -76,6 +76,7 @@ package sched_rewrite_tb_pkg;
     } place_e;
 
     int unsigned tile;
+    logic [15:0] run;
     bit [2:0] next_epoch;
     bit [2:0] skip[$];
     bit [3:0] map_stored[$];
@@ -100,8 +101,10 @@ package sched_rewrite_tb_pkg;
     logic [31:0] config_crc;
     logic [31:0] frame_crc;
 
-    function void run_start(input int unsigned run_tile, input logic [31:0] epoch_reg);
+    function void run_start(input int unsigned run_tile, input logic [15:0] run_number,
+                           input logic [31:0] epoch_reg);
       tile = run_tile;
+      run = run_number;
       next_epoch = epoch_reg[2:0] + 3'd1;
       skip.delete();
       if (epoch_reg[4] && !epoch_reg[3]) skip.push_back(epoch_reg[2:0]);
@@ -142,8 +145,8 @@ package sched_rewrite_tb_pkg;
       config_header = with_check({3'd1, 1'b0, epoch, 5'd0, 12'd0, 8'd0});
       words.push_back(SyncCode);
       words.push_back(config_header);
-      words.push_back(32'h0);
-      words.push_back(~crc_add(crc_add(CrcStart, config_header), 32'h0));
+      words.push_back({run, 16'h0000});
+      words.push_back(~crc_add(crc_add(CrcStart, config_header), {run, 16'h0000}));
       words.push_back(with_check({3'd2, 1'b0, epoch, 9'd0, 8'd0, 8'd0}));
       sync_count = 1;
       config_count = 1;
@@ -273,10 +276,17 @@ package sched_rewrite_tb_pkg;
             end
           end
           AtGlobal: begin
-            words.push_back(word);
-            stored_crc = crc_add(stored_crc, word);
-            config_crc = crc_add(config_crc, word);
-            place = (records_left != 0) ? AtRecord : AtConfigCrc;
+            if (word[31:16] != 16'h0000) begin
+              error = CodeFormat;
+              error_addr = addr;
+              fill();
+              stop = 1'b1;
+            end else begin
+              words.push_back(word);
+              stored_crc = crc_add(stored_crc, word);
+              config_crc = crc_add(config_crc, word);
+              place = (records_left != 0) ? AtRecord : AtConfigCrc;
+            end
           end
           AtRecord: begin
             if (!retarget && word[31:27] != tile[4:0]) begin
@@ -352,6 +362,7 @@ package sched_rewrite_tb_pkg;
     int unsigned type_percent;
     int unsigned epoch_percent;
     int unsigned reserved_percent;
+    int unsigned global_percent;
     int unsigned long_frame_percent;
 
     function new(input longint unsigned seed);
@@ -373,6 +384,7 @@ package sched_rewrite_tb_pkg;
       int unsigned records;
       logic [11:0] reserved;
       logic [31:0] record;
+      logic [31:0] global_word;
       bit [4:0]    node;
       epoch = 4'(rng.below(8));
       if (rng.percent(source_percent)) epoch[3] = 1'b1;
@@ -380,7 +392,10 @@ package sched_rewrite_tb_pkg;
       if (rng.percent(records_percent)) records = rng.range(2, 4);
       reserved = rng.percent(reserved_percent) ? 12'(rng.next()) : 12'h0;
       packet.push_back(with_check({3'd1, epoch, 5'(records), reserved, 8'h00}));
-      packet.push_back(random_word());
+      global_word = random_word();
+      global_word[31:16] = 16'h0000;
+      if (rng.percent(global_percent)) global_word[31:16] = 16'(rng.range(1, 16'hFFFF));
+      packet.push_back(global_word);
       for (int unsigned r = 0; r < records; r++) begin
         node = 5'(tile);
         if (retarget) node = 5'(rng.below(TileLimit));

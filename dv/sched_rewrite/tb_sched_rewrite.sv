@@ -17,6 +17,7 @@ module tb_sched_rewrite #(
   logic              rst_n;
   logic              start;
   logic [TileIdW-1:0] tile;
+  logic [RunNumberW-1:0] run;
   logic [WordW-1:0]  epoch;
   logic              cmd_valid;
   rw_cmd_t           cmd;
@@ -37,6 +38,7 @@ module tb_sched_rewrite #(
     .rst_ni      (rst_n),
     .start_i     (start),
     .tile_i      (tile),
+    .run_i       (run),
     .epoch_i     (epoch),
     .cmd_valid_i (cmd_valid),
     .cmd_i       (cmd),
@@ -325,19 +327,23 @@ module tb_sched_rewrite #(
     run_op(RwOpStream, length, base, retarget, with_abort);
   endtask
 
+  // the run number is held for the whole run, the tile and epoch only at the start
   task automatic run_start();
     int unsigned run_tile;
+    logic [RunNumberW-1:0] run_number;
     logic [31:0] epoch_reg;
     run_tile = rng_test.below(TileLimit);
+    run_number = RunNumberW'(rng_test.range(1, 65535));
     epoch_reg = 32'(rng_test.next());
     start <= 1'b1;
     tile <= TileIdW'(run_tile);
+    run <= run_number;
     epoch <= epoch_reg;
     @(posedge clk);
     start <= 1'b0;
     tile <= TileIdW'(rng_test.next());
     epoch <= 32'(rng_test.next());
-    model.run_start(run_tile, epoch_reg);
+    model.run_start(run_tile, run_number, epoch_reg);
     gen.new_run(run_tile);
   endtask
 
@@ -358,6 +364,7 @@ module tb_sched_rewrite #(
     gen.type_percent = 0;
     gen.epoch_percent = 0;
     gen.reserved_percent = 20;
+    gen.global_percent = 0;
     gen.long_frame_percent = 10;
     case (test_name)
       "basic": ;
@@ -379,6 +386,7 @@ module tb_sched_rewrite #(
         gen.records_percent = 4;
         gen.type_percent = 3;
         gen.epoch_percent = 6;
+        gen.global_percent = 6;
       end
       "axi": resp_percent = 40;
       "abort": begin
@@ -403,6 +411,7 @@ module tb_sched_rewrite #(
         gen.records_percent = 1;
         gen.type_percent = 1;
         gen.epoch_percent = 2;
+        gen.global_percent = 2;
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
@@ -443,7 +452,8 @@ module tb_sched_rewrite #(
       end
       "format": begin
         if (count_of(CodeFormat) < 10) fail("fewer than 10 format errors");
-        need_places(CodeFormat, '{rw_model::AtHeader, rw_model::AtRecord, rw_model::AtPayload});
+        need_places(CodeFormat, '{rw_model::AtHeader, rw_model::AtGlobal, rw_model::AtRecord,
+                                  rw_model::AtPayload});
       end
       "axi": begin
         if (count_of(CodeSlave) < 5 || count_of(CodeDecode) < 5) begin
@@ -492,6 +502,7 @@ module tb_sched_rewrite #(
     rst_n = 1'b0;
     start = 1'b0;
     tile = '0;
+    run = '0;
     epoch = '0;
     cmd_valid = 1'b0;
     cmd = '0;

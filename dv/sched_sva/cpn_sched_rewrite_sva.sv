@@ -69,6 +69,7 @@ module cpn_sched_rewrite_sva
     .data_crc_o (in_data_crc),
     .good_crc_o (in_good_crc),
     .at_header_o(),
+    .at_global_o(),
     .at_crc_o   ()
   );
 
@@ -83,6 +84,7 @@ module cpn_sched_rewrite_sva
     .data_crc_o (out_data_crc),
     .good_crc_o (out_good_crc),
     .at_header_o(),
+    .at_global_o(),
     .at_crc_o   ()
   );
 
@@ -117,6 +119,8 @@ module cpn_sched_rewrite_sva
           (word_type == PktData && !map_hit)) begin
         in_fail = FailDrop;
       end
+    end else if (in_kind == BeatConfig && !in_record && word_i.data[WordW-1:16] != '0) begin
+      in_fail = FailFill;
     end else if (in_record && !retarget_q && word_i.data[WordW-1:NodeLsb] != tile_q) begin
       in_fail = FailFill;
     end else if (in_kind == BeatCrc && word_i.data != in_good_crc) begin

@@ -28,6 +28,7 @@ module cpn_sched_cmd
     output logic                      busy_o,
     output run_phase_e                phase_o,
     output logic        [TileIdW-1:0] tile_o,
+    output logic     [RunNumberW-1:0] run_o,
     output logic                      result_valid_o,
     output run_result_t               result_o,
 
@@ -109,6 +110,7 @@ module cpn_sched_cmd
 
   // run settings
   logic        [       TileIdW-1:0] tile_q;
+  logic        [    RunNumberW-1:0] run_q;
   logic        [       StrideW-1:0] stride_q;
   logic        [ReturnTimeoutW-1:0] return_timeout_q;
   logic        [  PollTimeoutW-1:0] poll_timeout_q;
@@ -133,6 +135,8 @@ module cpn_sched_cmd
   logic        [         WaitW-1:0] ticks_q;
   logic        [  PollTimeoutW-1:0] poll_left_q;
   logic                             poll_started_q;
+  logic                             poll_load_q;
+  logic                             poll_expired_q;
   apb_rsp_t                         rsp_q;
 
   // handshakes
@@ -177,7 +181,6 @@ module cpn_sched_cmd
   logic        [               1:0] args_needed;
   logic                             is_poll;
   logic                             mismatch;
-  logic                             poll_expired;
   result_e                          verdict;
 
   // events
@@ -244,7 +247,6 @@ module cpn_sched_cmd
 
   // masked compare, one stage after the answer is registered
   assign mismatch = |((rsp_q.rdata ^ arg_last_q) & arg_first_q);
-  assign poll_expired = (poll_left_q <= PollTimeoutW'(1));
 
   // word and unit outcomes
   assign word_bad = word_valid_i && word_i.resp[1];
@@ -519,7 +521,7 @@ module cpn_sched_cmd
           raise_code = ErrApb;
           raise_value = WordW'(apb_addr_q);
           state_d = StErrFill;
-        end else if (mismatch && ((opcode == OpCheck) || (is_poll && poll_expired))) begin
+        end else if (mismatch && ((opcode == OpCheck) || (is_poll && poll_expired_q))) begin
           finish = 1'b1;
           finish_result = verdict;
           finish_value = rsp_q.rdata;
@@ -598,16 +600,18 @@ module cpn_sched_cmd
     end
   end
 
-  // settings taken at the pick
+  // settings taken at the pick, and the run number, which skips zero
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tile_q <= '0;
+      run_q <= '0;
       stride_q <= '0;
       return_timeout_q <= '0;
       poll_timeout_q <= '0;
       apb_timeout_q <= '0;
     end else if (pick_fire) begin
       tile_q <= pick_tile_i;
+      run_q <= (run_q == '1) ? RunNumberW'(1) : run_q + RunNumberW'(1);
       stride_q <= stride_i;
       return_timeout_q <= return_timeout_i;
       poll_timeout_q <= poll_timeout_i;
@@ -704,6 +708,8 @@ module cpn_sched_cmd
       ticks_q <= '0;
       poll_left_q <= '0;
       poll_started_q <= 1'b0;
+      poll_load_q <= 1'b0;
+      poll_expired_q <= 1'b0;
       rsp_q <= '0;
     end else begin
       if (pick_fire) begin
@@ -724,7 +730,11 @@ module cpn_sched_cmd
         poll_started_q <= 1'b1;
       end
 
-      if (poll_fire && !poll_started_q) begin
+      // The poll time is loaded in the setup cycle of the first read, so it is
+      // zero in the cycle after an answer that came POLL_TIMEOUT or more
+      // cycles after that setup cycle.
+      poll_load_q <= poll_fire && !poll_started_q;
+      if (poll_load_q) begin
         poll_left_q <= poll_timeout_q;
       end else if (poll_started_q && (poll_left_q != '0)) begin
         poll_left_q <= poll_left_q - PollTimeoutW'(1);
@@ -732,6 +742,7 @@ module cpn_sched_cmd
 
       if ((state_q == StApbRsp) && apb_rsp_valid_i) begin
         rsp_q <= apb_rsp_i;
+        poll_expired_q <= (poll_left_q == '0);
       end
     end
   end
@@ -890,6 +901,7 @@ module cpn_sched_cmd
 
   assign busy_o = busy_q;
   assign tile_o = tile_q;
+  assign run_o = run_q;
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
 
@@ -930,6 +942,7 @@ module cpn_sched_cmd
   `CPN_ASSERT(CmdRwHeld, rw_cmd_valid_o && !rw_cmd_ready_i |=> rw_cmd_valid_o && $stable(rw_cmd_o),
               clk_i, rst_ni)
   `CPN_ASSERT(CmdIndexNoWrap, next_cmd |-> index_q != '1, clk_i, rst_ni)
+  `CPN_ASSERT(CmdRunNumber, busy_o |-> run_q != '0, clk_i, rst_ni)
   `CPN_ASSERT(CmdBaseReady, state_q == StDecode |-> base_steps_q == '0, clk_i, rst_ni)
   `CPN_ASSERT(CmdAbortOnlyStream, rw_abort_o |-> rw_busy_q && route_q && !rw_done_i, clk_i, rst_ni)
   `CPN_ASSERT(CmdWordsInRun, word_take |-> busy_o, clk_i, rst_ni)

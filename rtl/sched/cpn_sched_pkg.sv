@@ -35,6 +35,7 @@ package cpn_sched_pkg;
   localparam int unsigned LogEntries = 4;
   localparam int unsigned LogFillW = 3;
   localparam int unsigned ReturnCountW = 16;
+  localparam int unsigned RunNumberW = 16;
 
   // reset values
   localparam logic [15:0] IdCode = 16'hC0E6;

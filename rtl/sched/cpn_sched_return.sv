@@ -25,6 +25,7 @@ module cpn_sched_return
 
   // packets sent by the rewriter
   input  pkt_count_t                sent_i,
+  input  logic [RunNumberW-1:0]     run_i,
 
   // wait control
   input  logic                      clear_i,
@@ -88,6 +89,8 @@ module cpn_sched_return
 
   logic       is_sync;
   logic       check_ok;
+  logic       marked_q;
+  logic       marker;
   /* verilator lint_off UNUSEDSIGNAL */  // type, length and count fields only
   data_hdr_t  data_hdr;
   cfg_hdr_t   cfg_hdr;
@@ -100,6 +103,11 @@ module cpn_sched_return
   assign cfg_hdr = cfg_hdr_t'(in_data_q);
   assign is_sync = (in_data_q == SyncWord);
   assign check_ok = (header_check(in_data_q[WordW-1:CheckW]) == in_data_q[CheckW-1:0]);
+
+  // Words of an earlier run can still come back, so nothing is counted or
+  // checked until the global word of this run's marker.
+  assign marker = in_valid_q && !marked_q && (state_q == StCfgGlobal)
+      && (in_data_q[WordW-1-:RunNumberW] == run_i);
 
   // a CONFIG packet's CRC starts at its header, a frame's at its first payload word
   assign crc_in = (state_q == StHead) ? CrcInit : crc_q;
@@ -124,7 +132,7 @@ module cpn_sched_return
     unique case (state_q)
       StSearch: begin
         if (is_sync) begin
-          returned.sync = 1'b1;
+          returned.sync = marked_q;
           state_d = StHead;
         end
       end
@@ -136,7 +144,14 @@ module cpn_sched_return
         words_d = data_hdr.frame_len_m1;
         frames_d = data_hdr.frame_count;
         if (is_sync) begin
-          returned.sync = 1'b1;
+          returned.sync = marked_q;
+        end else if (!marked_q) begin
+          // only a marker's header is framed before the marker
+          if (check_ok && (cfg_hdr.ptype == PktConfig) && (cfg_hdr.record_count == '0)) begin
+            state_d = StCfgGlobal;
+          end else begin
+            state_d = StSearch;
+          end
         end else if (!check_ok) begin
           header_fault = 1'b1;
           state_d = StSearch;
@@ -155,7 +170,15 @@ module cpn_sched_return
       end
       StCfgGlobal: begin
         crc_d = crc_next;
-        state_d = (records_q == '0) ? StCfgCrc : StCfgRecord;
+        if (marked_q || marker) begin
+          returned.sync = marker;
+          returned.cfg = marker;
+          state_d = (records_q == '0) ? StCfgCrc : StCfgRecord;
+        end else if (is_sync) begin
+          state_d = StHead;
+        end else begin
+          state_d = StSearch;
+        end
       end
       StCfgRecord: begin
         crc_d = crc_next;
@@ -188,11 +211,9 @@ module cpn_sched_return
     endcase
   end
 
-  // A clear starts the run in search, so words of an earlier run that are
-  // still on the way are not counted. The run's reset sequence begins with
-  // SYNC.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      marked_q <= 1'b0;
       state_q <= StSearch;
       crc_q <= CrcInit;
       records_q <= '0;
@@ -200,9 +221,11 @@ module cpn_sched_return
       words_q <= '0;
       frames_q <= '0;
     end else if (clear_i) begin
+      marked_q <= 1'b0;
       state_q <= StSearch;
       crc_q <= CrcInit;
     end else if (in_valid_q) begin
+      marked_q <= marked_q || marker;
       state_q <= state_d;
       crc_q <= crc_d;
       records_q <= records_d;
@@ -327,7 +350,7 @@ module cpn_sched_return
         seen_q <= 1'b0;
       end else begin
         fault_q <= fault_q || header_fault_q || crc_bad;
-        seen_q <= seen_q || in_valid_q;
+        seen_q <= seen_q || (in_valid_q && marked_q) || marker;
       end
     end
   end
@@ -411,6 +434,16 @@ module cpn_sched_return
     `CPN_ASSERT(DiffFlagged, diff_up[k] && diff_at_max[k] && !clear_i |=> overflow_q, clk_i, rst_ni)
   end
 
+  // nothing is counted, checked or seen before the run's marker
+  `CPN_ASSERT(CountAfterMarker, returned_q != '0 |-> marked_q, clk_i, rst_ni)
+  `CPN_ASSERT(FaultAfterMarker, fault_q || seen_q || header_fault_q || crc_check_q |-> marked_q,
+              clk_i, rst_ni)
+  `CPN_ASSERT(MarkerCountsOnce, returned_q.sync && returned_q.cfg |-> $rose(marked_q), clk_i, rst_ni)
+  `CPN_ASSERT(MarkerKept, marked_q && !clear_i |=> marked_q, clk_i, rst_ni)
+  `CPN_ASSERT(ClearForgetsMarker, clear_i |=> !marked_q && returned_q == '0, clk_i, rst_ni)
+  `CPN_ASSERT(SearchBeforeMarker, !marked_q |-> state_q inside {StSearch, StHead, StCfgGlobal},
+              clk_i, rst_ni)
+
   // outcome
   `CPN_ASSERT(DoneInWait, done_o |-> $past(waiting_q && armed_q), clk_i, rst_ni)
   `CPN_ASSERT(DonePulse, done_o |=> !done_o, clk_i, rst_ni)
@@ -426,6 +459,9 @@ module cpn_sched_return
   `CPN_COVER(ReturnTimeout, done_o && (status_o == ErrReturnTimeout), clk_i, rst_ni)
   `CPN_COVER(ReturnDrained, done_o && drain_i, clk_i, rst_ni)
   `CPN_COVER(ReturnFaultBeforeWait, wait_i && fault_q, clk_i, rst_ni)
+  `CPN_COVER(ReturnIgnoredBeforeMarker, in_valid_q && !marked_q && waiting_q, clk_i, rst_ni)
+  `CPN_COVER(ReturnMarkerNotRun, in_valid_q && !marked_q && (state_q == StCfgGlobal) && !marker,
+             clk_i, rst_ni)
 
 `ifdef FORMAL
   logic [NumKinds-1:0] f_at_max_q;

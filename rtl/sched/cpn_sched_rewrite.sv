@@ -10,6 +10,7 @@ module cpn_sched_rewrite
   // run setup
   input  logic               start_i,
   input  logic [TileIdW-1:0] tile_i,
+  input  logic [RunNumberW-1:0] run_i,
   /* verilator lint_off UNUSEDSIGNAL */  // only the epoch fields of EPOCH
   input  logic [WordW-1:0]   epoch_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -302,6 +303,7 @@ module cpn_sched_rewrite
       unique case (step_q)
         StepW'(0): inject_word.data = SyncWord;
         StepW'(1): inject_word.data = {PktConfig, {TypeLsb{1'b0}}};
+        StepW'(2): inject_word.data = {run_i, {(WordW - RunNumberW){1'b0}}};
         StepW'(4): inject_word.data = {PktData, {TypeLsb{1'b0}}};
         default:   inject_word.data = '0;
       endcase
@@ -590,6 +592,11 @@ module cpn_sched_rewrite
                        && (c_q.base.word.data[SourceBit] || c_records > RecordCountW'(1))) begin
             c_err = ErrFormat;
           end else if (c_type == PktData && !c_q.map_hit) begin
+            c_err = ErrFormat;
+          end
+        end
+        WordGlobal: begin
+          if (c_q.base.word.data[WordW-1-:RunNumberW] != '0) begin
             c_err = ErrFormat;
           end
         end

@@ -107,6 +107,7 @@ module cpn_sched_top
   logic                                busy;
   run_phase_e                          phase;
   logic [TileIdW-1:0]                  run_tile;
+  logic [RunNumberW-1:0]               run_number;
   logic                                result_valid;
   run_result_t                         result;
 
@@ -247,6 +248,7 @@ module cpn_sched_top
     .busy_o            (busy),
     .phase_o           (phase),
     .tile_o            (run_tile),
+    .run_o             (run_number),
     .result_valid_o    (result_valid),
     .result_o          (result),
     .dma_req_valid_o   (dma_req_valid),
@@ -316,6 +318,7 @@ module cpn_sched_top
     .rst_ni       (rst_n),
     .start_i      (rw_start),
     .tile_i       (rw_tile),
+    .run_i        (run_number),
     .epoch_i      (rw_epoch),
     .cmd_valid_i  (rw_cmd_valid),
     .cmd_i        (rw_cmd),
@@ -339,6 +342,7 @@ module cpn_sched_top
     .in_valid_i (in_valid_i),
     .in_ready_o (in_ready_o),
     .sent_i     (sent),
+    .run_i      (run_number),
     .clear_i    (rc_clear),
     .start_i    (rc_start),
     .wait_i     (rc_wait),
