@@ -63,7 +63,10 @@ The model is not cycle accurate. It predicts a run as a sequence of stream
 words and a sequence of network register accesses, and compares sequences,
 not cycles. A cycle is checked only where the specification gives a cycle
 rule (one wait state on the register port, ``APB_TIMEOUT``,
-``POLL_TIMEOUT``, ``RETURN_TIMEOUT``, ticks of ``WAIT``).
+``POLL_TIMEOUT``, ``RETURN_TIMEOUT``, ticks of ``WAIT``). For the last two
+the model reads the port timing of the run: the cycle of every word sent, the
+cycle of every word returned at the egress port, and the setup and answer
+cycles of every network access.
 
 At the start of each run the bench takes a copy of the register state and of
 the stand-in's plan. At the end of the run the model predicts the run from
@@ -71,12 +74,24 @@ these copies and the flash contents. The prediction covers the EPOCH read, the
 reset sequence, every command in order with tile-relative addresses, the
 rewritten images (epochs from the skip set, the two-entry epoch map, record
 node numbers, check codes, the CONFIG CRC, inverted where the stored one
-failed), the filler of an open packet, the outcome of every return wait from
-the stand-in's faults, and the error sequence. Its check code is the remainder
-of the header bits by the check polynomial and its CRC-32 is table driven, so
-neither shares code with the design. The result, error code, command index and
-log value of the run then update the model's registers: ``RESULT``, the
-counters, the log, ``IRQ_STATUS``, ``HOLD`` and ``STATUS.STOPPED``.
+failed), the filler of an open packet, the outcome of every return wait, and
+the error sequence. The bench counts the run number from reset, and the model
+puts it into the global word of both reset sequences. Its check code is the
+remainder of the header bits by the check polynomial and its CRC-32 is table
+driven, so neither shares code with the design. The result, error code,
+command index and log value of the run then update the model's registers:
+``RESULT``, the counters, the log, ``IRQ_STATUS``, ``HOLD`` and
+``STATUS.STOPPED``.
+
+The model's return checker takes the words returned during the run in their
+order. It ignores every word up to the run's marker, then frames, checks and
+counts as the specification gives. A return wait begins at the cycle of the
+command's last word and ends at the first of these: a fault or a count above
+the one sent, counts equal, or a returned word that comes ``RETURN_TIMEOUT``
+or more cycles after the previous one or after the start. A ``POLL`` whose
+reads mismatch ends at the first read answered ``POLL_TIMEOUT`` or more
+cycles after the setup cycle of its first read, from the cycles of the reads
+that the run made.
 
 Where a run's outcome depends on timing that the model does not follow, it
 predicts every outcome that the specification allows and the bench accepts a
@@ -88,8 +103,10 @@ run that matches one of them exactly:
   after the stream position at the abort write are taken (the most seen is
   7, from the skid buffer and the rewriter's pipeline). Where the matching
   points give different results, the test reads the log entry to choose.
-* A ``POLL`` that never matches reads any number of times, at least once, and
-  logs the stable value.
+* A return wait whose next returned word comes within 4 cycles of
+  ``RETURN_TIMEOUT`` may end either way, because the specification gives the
+  timer no cycle rule at the ports. The model predicts both outcomes of up to
+  four such waits in a run.
 * After a failed EPOCH read the error sequence may carry any stream epoch.
 
 The scheduler state follows every register write of the bench, counts ticks
@@ -131,11 +148,14 @@ hang (no ``m_pready_i``) at chosen addresses. Writes are stored. Each access
 takes 0 to ``wait_max`` wait states.
 
 It frames the outgoing stream and returns each packet after a programmable
-delay, with random gaps, as the network's egress does. DATA payload words are
-replaced by other values, and every frame CRC is recomputed over the returned
-words and inverted where the incoming CRC did not match. SYNC words and CONFIG
-packets return unchanged. Faults are set by the packet's index within the
-run, counted from the SYNC of the reset sequence:
+delay, with random gaps, as the network's egress does. Words leave in the
+order they came, each no earlier than the delay after its packet was
+complete, so when the delay is lowered between runs the words of the earlier
+run still return first. DATA payload words are replaced by other values, and
+every frame CRC is recomputed over the returned words and inverted where the
+incoming CRC did not match. SYNC words and CONFIG packets return unchanged.
+Faults are set by the packet's index within the run, counted from the SYNC of
+the reset sequence:
 
 .. list-table:: Return faults
    :header-rows: 1
@@ -200,9 +220,10 @@ Tests
 Every test runs through ``+test=<name>``. The regression rows are named
 ``sched_<test>_c4`` and ``sched_<test>_c16`` for the simulator (with a random
 initial state of ``cpn_sched_top``), ``sched_<test>_a32_c4`` with 32-bit flash
-data, ``sched_<test>_c24`` for ``registers``, ``smoke``, ``pick_order``,
-``random`` and ``sched_random`` at 24 tiles, and ``sched_vl_<test>_c<N>`` for
-Verilator. Every row takes less than 15 seconds.
+data (``_a32`` in other names too), ``sched_<test>_c24`` for ``registers``,
+``smoke``, ``pick_order``, ``random`` and ``sched_random`` at 24 tiles, and
+``sched_vl_<test>_c<N>`` for Verilator. The rows ``sched_random_late_*`` run
+``random`` with ``+late``. Every row takes less than 15 seconds.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -252,7 +273,24 @@ Verilator. Every row takes less than 15 seconds.
    * - ``return_errors``
      - ``RETURN_MISSING``, ``RETURN_TIMEOUT``, ``RETURN_EXTRA`` and
        ``RETURN_CRC`` from drops, extra packets, bad CRCs and bad headers, in
-       a ``STREAM`` and in the reset sequence
+       a ``STREAM`` and in the reset sequence, where a lost SYNC or CONFIG, or
+       a DATA packet between them, loses the marker and a packet returned
+       ahead of the marker is not counted
+   * - ``late_words_timeout``
+     - a run that gives up on a network with a delay of 400 cycles, then at a
+       delay of 10 cycles a run whose reset sequence is lost while the ten
+       late words return during its wait (``RETURN_TIMEOUT``)
+   * - ``late_words_pass``
+     - the same late words, returned during a run of ``WAIT``, ``STREAM`` and
+       ``END`` that passes
+   * - ``late_words_partial``
+     - the network stalls in the middle of a DATA packet (``RETURN_MISSING``),
+       and the rest of the packet and the error sequence, with a bad CRC and a
+       bad header, return during the next run, which passes
+   * - ``global_word``
+     - stored CONFIG global words with bits 31:16 set, with and without
+       records and ``RETARGET`` and after a whole packet, end in a format error
+       logged at the word, and bits 15:0 pass as stored
    * - ``return_early``
      - a bad header seen before the command's last word was sent
    * - ``return_timing``
@@ -261,6 +299,11 @@ Verilator. Every row takes less than 15 seconds.
    * - ``apb_errors``
      - ``PSLVERR`` on the EPOCH read, a relative ``WRITE``, a ``CHECK`` and a
        ``POLL``
+   * - ``poll_timing``
+     - a ``POLL`` that never matches with ``POLL_TIMEOUT`` 0, 1, 2, 45, 99 and
+       118 and 0, 1, 2 or random wait states, and one that matches after three
+       mismatching reads with limits from 2 to 26. The number of reads and the
+       answer of the last against the first setup cycle are checked
    * - ``apb_timeout``
      - a hung ``WRITE`` and a hung EPOCH read; ``STATUS.STOPPED``, no run while
        stopped, the run-now request served once it is cleared
@@ -332,7 +375,10 @@ Verilator. Every row takes less than 15 seconds.
        tiles, with random register settings, backpressure, flash and return
        timing, idle inputs and one random fault in most runs: a bit flip in the
        program or an image, an AXI error, ``PSLVERR``, a hang, a return fault,
-       an abort, a mismatching ``CHECK`` or a timed-out ``POLL``
+       an abort, a mismatching ``CHECK`` or a timed-out ``POLL``. With
+       ``+late`` about a third of the runs give up on a network delay of 250
+       to 549 cycles with a ``RETURN_TIMEOUT`` of 8 to 47, so their words
+       return during the runs after them
 
 Cover points
 ------------
@@ -342,8 +388,9 @@ line ``COVER <name> <hits>`` at the end of a test. ``make coverage`` adds up
 these lines over the Verilator rows of ``dv/tests/coverage_sched.tsv`` and
 fails when a point of ``dv/sched/cover_points.txt`` (every result and error
 code, every command, overdue, a run-now against a due tile, an abort taken
-and one ignored, a reset in each run phase, and the flash and network port
-events) is not hit and not named in the known-issues list.
+and one ignored, a reset in each run phase, the flash and network port
+events, a marker after ignored words, a run with no marker and a ``POLL``
+ended on its limit) is not hit and not named in the known-issues list.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -395,6 +442,15 @@ events) is not hit and not named in the known-issues list.
    * - ``meet_<write>_<outcome>``
      - in ``meet_clear``, each outcome of each swept write (the test fails
        unless both outcomes of every write are hit)
+   * - ``return_marker_after_ignored``
+     - a run whose marker returned after ignored words
+   * - ``return_no_marker``
+     - a run whose reset sequence wait ended without its marker
+   * - ``return_wait_near_timeout``
+     - a return wait that the model let end either way
+   * - ``poll_end_on_limit``
+     - a ``POLL`` ended by a read answered exactly ``POLL_TIMEOUT`` cycles
+       after the setup cycle of its first read
 
 Not checked
 -----------
@@ -403,7 +459,11 @@ Not checked
   where a clear meets it. They do not tell the exact cycle of the event, so a
   clear that acts one cycle late is not told apart. Clears of ``HOLD``,
   ``OVERDUE`` and ``STOPPED`` that meet their setting event are not swept.
-* Counter saturation at ``0xFFFF`` is not reached.
+* Counter saturation at ``0xFFFF`` is not reached, nor is the run number's
+  wrap from 65,535 to 1. The stand-in empties its queue at a reset, so no
+  word of a run from before a reset returns after it.
+* The marker's CONFIG header is taken only with a good check code. No test
+  returns a marker whose header check code fails.
 * A write that a tick acts on, and a clear of what a tick sets, are not placed
   within 8 cycles of a tick in ``sched_random``, because the model cannot tell
   their order there.

@@ -244,6 +244,162 @@ package cpn_sched_model_pkg;
     int offset;
   } abort_point_t;
 
+  // what the ports showed during a run, in cycles of the bench
+  class sched_observation;
+    longint unsigned sent_cycles[$];
+    logic [31:0] back_words[$];
+    longint unsigned back_cycles[$];
+    longint unsigned apb_starts[$];
+    longint unsigned apb_answers[$];
+  endclass
+
+  // index of the read that ends a POLL whose reads all mismatch
+  function automatic int unsigned poll_end_read(longint unsigned starts[$], longint unsigned answers[$],
+                                                logic [23:0] timeout);
+    for (int unsigned i = 0; i < answers.size(); i++) begin
+      if (answers[i] - starts[0] >= longint'(timeout)) return i;
+    end
+    return answers.size();
+  endfunction
+
+  // return checker: marker search, then framing, checks and counts
+  class sched_return_checker;
+    typedef enum int {
+      FrameHeader,
+      FrameGlobal,
+      FrameRecord,
+      FrameConfigCrc,
+      FramePayload,
+      FrameDataCrc,
+      FrameDiscard
+    } frame_e;
+
+    logic [15:0] run_number;
+    bit marked;
+    int unsigned ignored;
+    int unsigned search;
+    logic [31:0] search_header;
+    frame_e frame;
+    logic [31:0] crc;
+    int unsigned records;
+    int unsigned frame_words;
+    int unsigned frames;
+    int unsigned frame_index;
+    int unsigned position;
+    int unsigned counts[3];
+    // since the command began
+    bit fault;
+    bit word_seen;
+
+    function new(logic [15:0] run_number);
+      this.run_number = run_number;
+      marked = 1'b0;
+      ignored = 0;
+      search = 0;
+      frame = FrameHeader;
+      foreach (counts[k]) counts[k] = 0;
+      fault = 1'b0;
+      word_seen = 1'b0;
+    endfunction
+
+    function void command_begin();
+      fault = 1'b0;
+      word_seen = 1'b0;
+    endfunction
+
+    function bit marker_header(logic [31:0] word);
+      return check_ok(word) && word[31:29] == TypeConfig && word[24:20] == 5'd0;
+    endfunction
+
+    function void search_word(logic [31:0] word);
+      ignored++;
+      if (search == 1 && marker_header(word)) begin
+        search = 2;
+        search_header = word;
+        return;
+      end
+      if (search == 2 && word[31:16] == run_number) begin
+        // the marker's sync and its config so far are the first words counted
+        marked = 1'b1;
+        ignored -= 3;
+        counts[KindSync] = 1;
+        word_seen = 1'b1;
+        crc = crc32::step(crc32::step(32'hFFFF_FFFF, search_header), word);
+        records = 0;
+        frame = FrameConfigCrc;
+        return;
+      end
+      search = word == SyncCode ? 1 : 0;
+    endfunction
+
+    function void take(logic [31:0] word);
+      if (!marked) begin
+        search_word(word);
+        return;
+      end
+      word_seen = 1'b1;
+      case (frame)
+        FrameHeader: begin
+          if (word == SyncCode) begin
+            counts[KindSync]++;
+          end else if (!check_ok(word) || (word[31:29] != TypeConfig && word[31:29] != TypeData)) begin
+            fault = 1'b1;
+            frame = FrameDiscard;
+          end else if (word[31:29] == TypeConfig) begin
+            records = word[24:20];
+            crc = crc32::step(32'hFFFF_FFFF, word);
+            frame = FrameGlobal;
+          end else begin
+            frames = word[15:8];
+            frame_words = int'(word[24:16]) + 1;
+            frame_index = 0;
+            position = 0;
+            crc = 32'hFFFF_FFFF;
+            if (frames == 0) counts[KindData]++;
+            else frame = FramePayload;
+          end
+        end
+        FrameGlobal: begin
+          crc = crc32::step(crc, word);
+          frame = records > 0 ? FrameRecord : FrameConfigCrc;
+        end
+        FrameRecord: begin
+          crc = crc32::step(crc, word);
+          records--;
+          if (records == 0) frame = FrameConfigCrc;
+        end
+        FrameConfigCrc: begin
+          if (word != ~crc) fault = 1'b1;
+          counts[KindConfig]++;
+          frame = FrameHeader;
+        end
+        FramePayload: begin
+          crc = crc32::step(crc, word);
+          position++;
+          if (position == frame_words) frame = FrameDataCrc;
+        end
+        FrameDataCrc: begin
+          if (word != ~crc) fault = 1'b1;
+          frame_index++;
+          position = 0;
+          crc = 32'hFFFF_FFFF;
+          if (frame_index == frames) begin
+            counts[KindData]++;
+            frame = FrameHeader;
+          end else begin
+            frame = FramePayload;
+          end
+        end
+        default: begin
+          if (word == SyncCode) begin
+            counts[KindSync]++;
+            frame = FrameHeader;
+          end
+        end
+      endcase
+    endfunction
+  endclass
+
   class sched_prediction;
     logic [31:0] words[$];
     apb_expect_t apb[$];
@@ -259,6 +415,14 @@ package cpn_sched_model_pkg;
     int unsigned packets;
     int unsigned stream_words;
     longint unsigned wait_ticks;
+    // return words before the run's marker, and whether the marker came
+    int unsigned ignored_words;
+    bit reset_waited;
+    bit marker_seen;
+    // return waits whose end was too close to RETURN_TIMEOUT to call
+    int unsigned timing_forks;
+    // answer of the read that ended a POLL, in cycles after the setup cycle of its first read
+    longint poll_end_offset = -1;
   endclass
 
   class sched_predictor;
@@ -268,6 +432,13 @@ package cpn_sched_model_pkg;
     sched_net_plan net;
     abort_point_t abort;
     logic [31:0] forced_epoch;
+    logic [15:0] run_number;
+
+    // port timing of the run, when known
+    sched_observation obs;
+    sched_return_checker back;
+    int unsigned back_at;
+    int unsigned timing_choice;
 
     // rewriter state
     logic [2:0] next_epoch;
@@ -397,16 +568,18 @@ package cpn_sched_model_pkg;
     function void reset_sequence();
       logic [2:0] epoch;
       logic [31:0] header;
+      logic [31:0] global_word;
       logic [31:0] q[$];
       epoch = allocate();
       header = config_header({1'b0, epoch}, 0);
+      global_word = {run_number, 16'h0000};
       q.push_back(header);
-      q.push_back(32'h0000_0000);
+      q.push_back(global_word);
       send(SyncCode);
       new_packet(KindSync, 0);
       send(header);
       new_packet(KindConfig, 0);
-      send(32'h0000_0000);
+      send(global_word);
       send(crc32::of(q));
       send(data_header({1'b0, epoch}, 1, 0));
       new_packet(KindData, 0);
@@ -435,6 +608,72 @@ package cpn_sched_model_pkg;
       if (drops == 0) return ErrNone;
       if (drops == last - first) return ErrReturnTimeout;
       return ErrReturnMissing;
+    endfunction
+
+    // A return wait whose next word comes this close to RETURN_TIMEOUT may end either way, because the
+    // specification gives the timer no cycle rule against the port.
+    localparam int unsigned TimerSlack = 4;
+
+    function int unsigned sent_of(int unsigned kind);
+      int unsigned count;
+      count = 0;
+      foreach (pkt_kind[i]) if (pkt_kind[i] == kind) count++;
+      return count;
+    endfunction
+
+    // returned words up to a cycle
+    function void take_back_until(longint unsigned last_cycle);
+      while (back_at < obs.back_words.size() && obs.back_cycles[back_at] <= last_cycle) begin
+        back.take(obs.back_words[back_at]);
+        back_at++;
+      end
+    endfunction
+
+    function longint unsigned sent_cycle(int unsigned index);
+      if (index < obs.sent_cycles.size()) return obs.sent_cycles[index];
+      if (obs.sent_cycles.size() > 0) return obs.sent_cycles[obs.sent_cycles.size()-1];
+      return 0;
+    endfunction
+
+    // words returned before a command's first word belong to the command before it
+    function void wait_command_begin();
+      if (obs == null) return;
+      if (p.words.size() > 0) take_back_until(sent_cycle(p.words.size()) - 1);
+      back.command_begin();
+    endfunction
+
+    // outcome of a return wait from the returned words and their cycles
+    function error_e timed_outcome();
+      longint unsigned timer;
+      longint unsigned gap;
+      bit equal;
+      timer = sent_cycle(p.words.size() - 1);
+      take_back_until(timer);
+      forever begin
+        if (back.fault) return ErrReturnCrc;
+        equal = 1'b1;
+        for (int unsigned k = KindSync; k <= KindData; k++) begin
+          if (back.counts[k] > sent_of(k)) return ErrReturnExtra;
+          if (back.counts[k] != sent_of(k)) equal = 1'b0;
+        end
+        if (equal) return ErrNone;
+        if (back_at >= obs.back_words.size()) break;
+        gap = obs.back_cycles[back_at] - timer;
+        if (gap > cfg.return_timeout + TimerSlack) break;
+        if (gap + TimerSlack >= cfg.return_timeout) begin
+          p.timing_forks++;
+          if (timing_choice[p.timing_forks-1]) break;
+        end
+        timer = obs.back_cycles[back_at];
+        back.take(obs.back_words[back_at]);
+        back_at++;
+      end
+      return back.word_seen ? ErrReturnMissing : ErrReturnTimeout;
+    endfunction
+
+    function error_e wait_outcome(int unsigned first, int unsigned last);
+      if (obs == null) return return_outcome(first, last);
+      return timed_outcome();
     endfunction
 
     // filler for the open packet
@@ -550,6 +789,12 @@ package cpn_sched_model_pkg;
             end
           end
           InGlobal: begin
+            if (word[31:16] != 16'h0000) begin
+              mark();
+              filler();
+              fail(ErrFormat, index, addr);
+              return 1'b0;
+            end
             send(word);
             crc_stored = crc32::step(crc_stored, word);
             crc_sent = crc32::step(crc_sent, word);
@@ -651,6 +896,30 @@ package cpn_sched_model_pkg;
       return relative ? addr + offset[15:0] : addr;
     endfunction
 
+    // reads of a POLL until one matches or a mismatching read is answered POLL_TIMEOUT or more cycles
+    // after the setup cycle of the first, returns 1 when the run goes on
+    function bit timed_poll(int unsigned index, logic [15:0] where, logic [31:0] w0, logic [31:0] w1,
+                            logic [31:0] w2);
+      int unsigned first;
+      int unsigned at;
+      longint offset;
+      logic [31:0] rdata;
+      first = p.apb.size();
+      forever begin
+        at = p.apb.size();
+        void'(apb(1'b0, where, '0, rdata));
+        if ((rdata & w1) == (w2 & w1)) return 1'b1;
+        // with no answer seen the run cannot go on as the port showed it, so the prediction ends here
+        offset = at < obs.apb_answers.size() && first < obs.apb_starts.size() ?
+            longint'(obs.apb_answers[at] - obs.apb_starts[first]) : -1;
+        if (offset < 0 || offset >= longint'(cfg.poll_timeout)) begin
+          p.poll_end_offset = offset;
+          finish(w0[26] ? ResultNotRun : ResultFail, ErrNone, index, rdata);
+          return 1'b0;
+        end
+      end
+    endfunction
+
     // the program, returns when the run has ended
     function void run_program();
       logic [31:0] addr;
@@ -692,6 +961,7 @@ package cpn_sched_model_pkg;
             first = pkt_kind.size();
             if (w0[19:0] != 0) begin
               if (w0[19:0] > 20'd4000) p.stream_words += w0[19:0];
+              wait_command_begin();
               if (!rewrite(index, w0[19:0], w1, w0[27])) begin
                 p.cmd_last_packet[index] = pkt_kind.size();
                 return;
@@ -700,7 +970,7 @@ package cpn_sched_model_pkg;
               p.stream_words += w0[19:0];
               begin
                 error_e error;
-                error = return_outcome(first, pkt_kind.size());
+                error = wait_outcome(first, pkt_kind.size());
                 if (error != ErrNone) begin
                   fail(error, index, '0);
                   return;
@@ -760,6 +1030,11 @@ package cpn_sched_model_pkg;
               fail(ErrAbort, index, '0);
               return;
             end
+            if (obs != null && !net.hang.exists(where) && !net.slverr.exists(where)) begin
+              if (!timed_poll(index, where, w0, w1, w2)) return;
+              addr += 12;
+              continue;
+            end
             mismatch = 1'b1;
             while (net.scripted(where) && !net.hang.exists(where) && !net.slverr.exists(where)) begin
               answer = apb(1'b0, where, '0, rdata);
@@ -805,9 +1080,12 @@ package cpn_sched_model_pkg;
       end
     endfunction
 
-    // the whole run
+    // The whole run. Without an observation the return waits follow the stand-in's faults alone and a POLL
+    // that never matches may read any number of times, which serves a prediction made before the run.
     function sched_prediction predict(int unsigned tile, run_config_t cfg, sched_net_plan net,
-                                      abort_point_t abort, logic [31:0] forced_epoch = '0);
+                                      abort_point_t abort, logic [31:0] forced_epoch = '0,
+                                      logic [15:0] run_number = 16'd1, sched_observation obs = null,
+                                      int unsigned timing_choice = 0);
       logic [31:0] value;
       apb_answer_e answer;
       error_e error;
@@ -815,6 +1093,11 @@ package cpn_sched_model_pkg;
       this.cfg = cfg;
       this.net = net;
       this.abort = abort;
+      this.run_number = run_number;
+      this.obs = obs;
+      this.timing_choice = timing_choice;
+      back = new(run_number);
+      back_at = 0;
       p = new();
       ended = 1'b0;
       marked = 1'b0;
@@ -841,12 +1124,15 @@ package cpn_sched_model_pkg;
 
       // reset sequence
       reset_sequence();
-      error = return_outcome(0, pkt_kind.size());
+      error = wait_outcome(0, pkt_kind.size());
+      p.reset_waited = obs != null;
+      p.marker_seen = back.marked;
       if (error != ErrNone) fail(error, RunStartIndex, '0);
       else if (abort.stage == AbortAfterReset) fail(ErrAbort, RunStartIndex, '0);
       if (!ended) run_program();
       if (p.has_error) error_sequence();
       p.packets = pkt_kind.size();
+      p.ignored_words = back.ignored;
       return p;
     endfunction
   endclass

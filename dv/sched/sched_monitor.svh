@@ -19,6 +19,9 @@
   apb_seen_t run_apb[$];
   logic [31:0] run_words[$];
   longint unsigned run_word_cycle[$];
+  logic [31:0] run_back_words[$];
+  longint unsigned run_back_cycles[$];
+  logic [15:0] run_number = '0;
   int unsigned run_fetches = 0;
 
   bit busy_q = 1'b0;
@@ -216,7 +219,10 @@
     run_now_since_begin = '0;
     run_words.delete();
     run_word_cycle.delete();
+    run_back_words.delete();
+    run_back_cycles.delete();
     run_apb.delete();
+    run_number = run_number == 16'hFFFF ? 16'd1 : run_number + 16'd1;
     run_fetches = 0;
     abort_written = 1'b0;
     rx_packet = 0;
@@ -414,10 +420,40 @@
     return addr;
   endfunction
 
+  // the port timing of the run, which the model's return waits and POLL ends follow
+  function automatic sched_observation observation();
+    sched_observation obs;
+    obs = new();
+    obs.sent_cycles = run_word_cycle;
+    obs.back_words = run_back_words;
+    obs.back_cycles = run_back_cycles;
+    foreach (run_apb[i]) begin
+      obs.apb_starts.push_back(run_apb[i].start);
+      obs.apb_answers.push_back(run_apb[i].finish);
+    end
+    return obs;
+  endfunction
+
+  // a prediction for every way in which the return waits that end close to RETURN_TIMEOUT may go
+  localparam int unsigned MaxTimingForks = 4;
+
+  function automatic void predict_timings(run_config_t cfg, abort_point_t point, sched_observation obs,
+                                          ref sched_prediction options[$], input logic [31:0] forced_epoch = '0);
+    sched_prediction option;
+    int unsigned forks;
+    forks = 0;
+    for (int unsigned choice = 0; choice == 0 || choice < (1 << forks); choice++) begin
+      option = predictor.predict(run_tile, cfg, net_at_start.copy(), point, forced_epoch, run_number, obs, choice);
+      options.push_back(option);
+      if (option.timing_forks > forks) forks = option.timing_forks > MaxTimingForks ? MaxTimingForks : option.timing_forks;
+    end
+  endfunction
+
   function automatic void judge_run();
     run_config_t cfg;
+    sched_observation obs;
     sched_prediction base;
-    sched_prediction candidate;
+    sched_prediction options[$];
     sched_prediction fits[$];
     abort_point_t none;
     abort_point_t points[$];
@@ -428,28 +464,31 @@
     none.index = 0;
     none.offset = -1;
     epoch_failed = run_apb.size() > 0 && (run_apb[0].error || run_apb[0].timeout);
-    base = predictor.predict(run_tile, cfg, net_at_start.copy(), none);
+    obs = observation();
+    predict_timings(cfg, none, obs, options);
+    base = options[0];
 
     // the epochs are unknown after a failed epoch read
     if (epoch_failed) begin
-      for (int e = 0; e < 8; e++) begin
-        candidate = predictor.predict(run_tile, cfg, net_at_start.copy(), none, 32'(e));
-        if (words_match(candidate) && apb_match(candidate.apb, run_apb)) begin
-          fits.push_back(candidate);
-          break;
-        end
+      for (int e = 0; e < 8 && fits.size() == 0; e++) begin
+        options.delete();
+        predict_timings(cfg, none, obs, options, 32'(e));
+        foreach (options[k]) if (words_match(options[k]) && apb_match(options[k].apb, run_apb)) fits.push_back(options[k]);
       end
     end else if (!abort_written || (base.has_error && base.prefix_words <= abort_words + AbortWordSlack) ||
                  run_end_cycle - abort_cycle <= AbortCycleSlack) begin
-      if (words_match(base) && apb_match(base.apb, run_apb)) fits.push_back(base);
+      foreach (options[k]) if (words_match(options[k]) && apb_match(options[k].apb, run_apb)) fits.push_back(options[k]);
     end
 
     if (abort_written && !epoch_failed) begin
       add_abort_candidates(base, cfg, points);
       foreach (points[k]) begin
-        candidate = predictor.predict(run_tile, cfg, net_at_start.copy(), points[k]);
-        if (candidate.prefix_words < abort_words || candidate.prefix_words > abort_words + AbortWordSlack) continue;
-        if (words_match(candidate) && apb_match(candidate.apb, run_apb)) fits.push_back(candidate);
+        options.delete();
+        predict_timings(cfg, points[k], obs, options);
+        foreach (options[j]) begin
+          if (options[j].prefix_words < abort_words || options[j].prefix_words > abort_words + AbortWordSlack) continue;
+          if (words_match(options[j]) && apb_match(options[j].apb, run_apb)) fits.push_back(options[j]);
+        end
       end
     end
 
@@ -472,6 +511,10 @@
     cover_hit($sformatf("result_%0d_error_%0d", fits[0].result.result, fits[0].result.error));
     foreach (fits[0].cmd_opcode[i]) cover_hit($sformatf("command_%0d", fits[0].cmd_opcode[i]));
     if (pick_candidates.size() > 1) cover_hit("pick_unsure");
+    if (fits[0].reset_waited && fits[0].marker_seen && fits[0].ignored_words > 0) cover_hit("return_marker_after_ignored");
+    if (fits[0].reset_waited && !fits[0].marker_seen) cover_hit("return_no_marker");
+    if (fits[0].poll_end_offset >= 0 && fits[0].poll_end_offset == longint'(cfg.poll_timeout)) cover_hit("poll_end_on_limit");
+    if (fits[0].timing_forks > 0) cover_hit("return_wait_near_timeout");
     same = 1'b1;
     foreach (fits[k]) if (fits[k].result != fits[0].result) same = 1'b0;
     last_prediction = fits[0];
@@ -484,8 +527,12 @@
     end
   endfunction
 
+  // words still in the stand-in when busy_o fell
+  int unsigned queued_at_end = 0;
+
   function automatic void run_end();
     run_end_cycle = cycle;
+    queued_at_end = return_queue.size();
     in_run = 1'b0;
     if (rx_words.size() != 0) mismatch("stream: busy fell inside a packet");
     if (!run_tile_known) begin
@@ -502,6 +549,7 @@
   function automatic void monitor_reset();
     busy_q = 1'b0;
     in_run = 1'b0;
+    run_number = '0;
     m_psel_q = 1'b0;
     m_phase = 0;
     tick_counter = 0;
@@ -527,6 +575,10 @@
       if (vif.busy && !busy_q) run_begin();
       else if (!vif.busy && busy_q) run_end();
       busy_q = vif.busy;
+      if (in_run && vif.in_valid && vif.in_ready) begin
+        run_back_words.push_back(vif.in_data);
+        run_back_cycles.push_back(cycle);
+      end
 
       // tick estimate, from the release of the internal reset
       if (since_release() >= 2 + tick_offset) begin

@@ -521,11 +521,24 @@
     return_case(5, RetHeader, ErrReturnCrc, "data header");
     return_case(3, RetHeader, ErrReturnCrc, "sync word");
 
-    // the reset sequence
-    return_case(1, RetDrop, ErrReturnMissing, "reset config dropped");
+    // the reset sequence, where a lost marker leaves no word counted
+    return_case(2, RetDrop, ErrReturnMissing, "reset data dropped");
+    return_case(1, RetDrop, ErrReturnTimeout, "reset config dropped");
+    return_case(0, RetDrop, ErrReturnTimeout, "reset sync dropped");
     return_case(1, RetCrc, ErrReturnCrc, "reset config crc");
     return_case(2, RetExtraSync, ErrReturnExtra, "reset extra sync");
     return_case(0, RetDrop, ErrReturnTimeout, "reset sequence dropped", 1, 2);
+    return_case(1, RetExtraData, ErrReturnTimeout, "data ahead of the reset config");
+
+    // packets ahead of the marker are not counted
+    for (int k = 0; k < 2; k++) begin
+      sched_prediction prediction;
+      net.faults[k] = k == 0 ? RetExtraData : RetExtraSync;
+      load_program(3 % NumTiles, plain_program(3 % NumTiles));
+      run_one(3 % NumTiles, prediction);
+      expect_result(prediction, ResultPass, ErrNone, k == 0 ? "data ahead of the reset sync" : "sync ahead of the reset config");
+      net.clear_faults();
+    end
   endtask
 
   // a return fault seen runs_before the last word of the command was sent
@@ -1294,7 +1307,9 @@
     int unsigned tile;
     int unsigned runs_before;
     int abort_delay;
+    bit late;
     if (!$value$plusargs("runs=%d", runs)) runs = 40;
+    late = $test$plusargs("late");
     setup_defaults();
     reg_write(RegPrescale, 7);
     reg_write(RegApbTimeout, 20 + rng.below(20));
@@ -1308,6 +1323,13 @@
       reg_write(RegCtrl, 32'h8);
       net.regs[EpochReg] = value[47:32] & 32'h0000_1F1F;
       net.delay = 2 + rng.below(40);
+      // Some runs give up on a slow network, and their words return during the runs after them.
+      if (late && rng.percent(35)) begin
+        net.delay = 250 + rng.below(300);
+        reg_write(RegReturnTimeout, 8 + rng.below(40));
+      end else if (late) begin
+        reg_write(RegReturnTimeout, 1200 + rng.below(800));
+      end
       net.gap_percent = rng.below(30);
       net.wait_max = rng.below(4);
       out_ready_percent = 40 + rng.below(61);
@@ -1318,9 +1340,9 @@
       program_words = random_program(tile, touched);
       load_program(tile, program_words);
       random_fault(tile, program_words, touched, abort_delay);
-      $display("[%0d] random run of tile %0d: %0d program words, %0d flips, %0d error beats, %0d return faults, %0d slverr, %0d hangs, abort %0d",
+      $display("[%0d] random run of tile %0d: %0d program words, %0d flips, %0d error beats, %0d return faults, %0d slverr, %0d hangs, abort %0d, return delay %0d, RETURN_TIMEOUT %0d",
                cycle, tile, program_words.words.size(), flash.flips.size(), flash.resps.size(), net.faults.size(),
-               net.slverr.size(), net.hang.size(), abort_delay);
+               net.slverr.size(), net.hang.size(), abort_delay, net.delay, state.return_timeout);
 
       // the tile is made idle some time after the request
       idle_pin[tile] = rng.percent(70) ? 1 : 0;
@@ -1590,6 +1612,256 @@
     net.scramble = 1'b1;
   endtask
 
+  // a run that gives up on a slow network, leaving its six packets in it
+  task automatic slow_network_run(int unsigned tile);
+    sched_program program_words;
+    sched_prediction prediction;
+    reg_write(RegPrescale, 9);
+    reg_write(RegReturnTimeout, 10);
+    net.delay = 400;
+    program_words = new();
+    program_words.end_cmd();
+    load_program(tile, program_words);
+    run_one(tile, prediction);
+    expect_result(prediction, ResultError, ErrReturnTimeout, "run on a slow network");
+    expect_true($sformatf("ten words of six packets in the network when busy_o fell, seen %0d", queued_at_end),
+                queued_at_end == 10);
+    clear_after(prediction);
+    reg_write(RegReturnTimeout, 3000);
+    net.delay = 10;
+  endtask
+
+  // the late words return during the next run, whose own reset sequence is lost
+  task automatic test_late_words_timeout();
+    sched_program program_words;
+    sched_prediction prediction;
+    int unsigned tile;
+    setup_defaults();
+    slow_network_run(2);
+    tile = NumTiles - 3;
+    program_words = new();
+    program_words.end_cmd();
+    load_program(tile, program_words);
+    net.faults[0] = RetDrop;
+    net.faults[1] = RetDrop;
+    net.faults[2] = RetDrop;
+    run_one(tile, prediction);
+    expect_result(prediction, ResultError, ErrReturnTimeout, "reset sequence lost behind late words");
+    expect_true($sformatf("the late words returned during the wait, %0d ignored", prediction.ignored_words),
+                prediction.ignored_words == 10 && !prediction.marker_seen);
+    clear_after(prediction);
+    net.clear_faults();
+    passing_run(tile);
+  endtask
+
+  // the late words return during a passing run
+  task automatic test_late_words_pass();
+    sched_program program_words;
+    sched_prediction prediction;
+    sched_image image;
+    logic [31:0] records[$];
+    logic [31:0] payload[$];
+    int unsigned tile;
+    setup_defaults();
+    slow_network_run(2);
+    tile = NumTiles - 3;
+    image = new();
+    records.push_back(record_for(tile));
+    image.config_packet(4'h4, records);
+    random_payload(payload, 8);
+    image.data_packet(4'h4, 4, payload);
+    program_words = new();
+    program_words.wait_ticks(60);
+    program_words.stream(image.words.size(), place(image));
+    program_words.end_cmd();
+    load_program(tile, program_words);
+    run_one(tile, prediction);
+    expect_result(prediction, ResultPass, ErrNone, "run with late words of another run");
+    expect_true($sformatf("the late words returned before the marker, %0d ignored", prediction.ignored_words),
+                prediction.ignored_words == 10 && prediction.marker_seen);
+  endtask
+
+  // the network stalls in mid-packet, and the rest of the packet returns during the next run
+  task automatic test_late_words_partial();
+    sched_program program_words;
+    sched_prediction prediction;
+    sched_image image;
+    int unsigned runs_before;
+    int unsigned tile;
+    int unsigned left;
+    setup_defaults();
+    reg_write(RegReturnTimeout, 200);
+    net.delay = 10;
+    net.gap_percent = 0;
+    tile = 2;
+    image = good_image(tile, 4'h3, 4, 16);
+    load_program(tile, stream_program(image, place(image)));
+    // the late error sequence carries a bad CONFIG CRC and a bad DATA header
+    net.faults[7] = RetCrc;
+    net.faults[8] = RetHeader;
+    runs_before = runs_done;
+    reg_write(RegRunNow, 32'(1) << tile);
+    while (!in_run) @(negedge vif.clk);
+    while (in_run && run_back_words.size() < 5 + 5 + 20) @(negedge vif.clk);
+    net.gap_percent = 100;
+    wait_runs_done(runs_before + 1);
+    prediction = last_prediction;
+    wait_cycles(2);
+    check_results(tile);
+    expect_result(prediction, ResultError, ErrReturnMissing, "network stalled in mid-packet");
+    left = queued_at_end;
+    expect_true($sformatf("words left in the network when busy_o fell, seen %0d", left), left > 20);
+    clear_after(prediction);
+    net.clear_faults();
+
+    // the network resumes once the next run has begun
+    tile = NumTiles - 1;
+    load_program(tile, plain_program(tile));
+    runs_before = runs_done;
+    reg_write(RegRunNow, 32'(1) << tile);
+    while (!in_run) @(negedge vif.clk);
+    net.gap_percent = 0;
+    wait_runs_done(runs_before + 1);
+    prediction = last_prediction;
+    wait_cycles(2);
+    check_results(tile);
+    expect_result(prediction, ResultPass, ErrNone, "run after a stalled network");
+    expect_true($sformatf("the rest of the stalled run returned before the marker, %0d ignored", prediction.ignored_words),
+                prediction.ignored_words == left && prediction.marker_seen);
+  endtask
+
+  // stored CONFIG global words with bits 31:16 set
+  task automatic global_word_run(int unsigned tile, sched_program program_words, logic [31:0] at, string what);
+    sched_prediction prediction;
+    load_program(tile, program_words);
+    run_one(tile, prediction);
+    expect_result(prediction, ResultError, ErrFormat, what);
+    expect_word($sformatf("%s: log value", what), prediction.result.value, at);
+    clear_after(prediction);
+    passing_run(tile);
+  endtask
+
+  task automatic test_global_word();
+    sched_image image;
+    sched_program program_words;
+    sched_prediction prediction;
+    logic [31:0] records[$];
+    logic [31:0] payload[$];
+    logic [31:0] addr;
+    logic [31:0] globals[$];
+    int unsigned tile;
+    setup_defaults();
+    globals = {32'h0001_0000, 32'h8000_0007, 32'hFFFF_FFFF, 32'h0100_01FF};
+    foreach (globals[k]) begin
+      tile = k % NumTiles;
+      image = new();
+      records.delete();
+      if (k != 1) records.push_back(record_for(k == 2 ? other_tile(tile) : tile));
+      image.sync();
+      image.config_packet(4'h5, records, globals[k]);
+      random_payload(payload, 6);
+      image.data_packet(4'h5, 3, payload);
+      addr = place(image);
+      global_word_run(tile, stream_program(image, addr, k == 2), addr + 8, $sformatf("global word %08h", globals[k]));
+    end
+
+    // the second CONFIG of an image, after a packet that was sent whole
+    image = new();
+    records = {record_for(1 % NumTiles)};
+    image.config_packet(4'h2, records);
+    random_payload(payload, 4);
+    image.data_packet(4'h2, 2, payload);
+    image.config_packet(4'h3, records, 32'h0002_0003);
+    addr = place(image);
+    global_word_run(1 % NumTiles, stream_program(image, addr), addr + 4 * 12, "second global word");
+
+    // bits 15:0 are sent as stored
+    image = new();
+    image.config_packet(4'h6, records, 32'h0000_FFFF);
+    image.data_packet(4'h6, 2, payload);
+    addr = place(image);
+    load_program(1 % NumTiles, stream_program(image, addr));
+    run_one(1 % NumTiles, prediction);
+    expect_result(prediction, ResultPass, ErrNone, "global word with bits 15:0 set");
+  endtask
+
+  // the read that ends a POLL, against the setup cycle of its first read
+  task automatic poll_case(int unsigned tile, logic [23:0] timeout, int waits, int unsigned mismatches,
+                           bit not_run);
+    sched_program program_words;
+    sched_prediction prediction;
+    longint unsigned starts[$];
+    longint unsigned answers[$];
+    int unsigned reads;
+    int unsigned expected;
+    logic [15:0] where;
+    where = 16'h0520;
+    net_slow.delete();
+    if (waits >= 0) net_slow[where] = waits;
+    net.regs[where] = mismatches > 0 ? 32'h0000_0001 : 32'h0000_0000;
+    repeat (mismatches) net.push_script(where, 32'h0000_0000);
+    reg_write(RegPollTimeout, timeout);
+    program_words = new();
+    program_words.poll(where, 32'h1, 32'h1, 1'b0, not_run);
+    program_words.end_cmd();
+    load_program(tile, program_words);
+    run_one(tile, prediction);
+    net.script.delete();
+
+    // the first access of a run is the EPOCH read
+    for (int i = 1; i < run_apb.size(); i++) begin
+      starts.push_back(run_apb[i].start);
+      answers.push_back(run_apb[i].finish);
+    end
+    reads = answers.size();
+    expected = poll_end_read(starts, answers, timeout) + 1;
+    if (mismatches == 0 || expected <= mismatches) begin
+      expect_result(prediction, not_run ? ResultNotRun : ResultFail, ErrNone,
+                    $sformatf("POLL_TIMEOUT %0d, %0d wait states", timeout, waits));
+      checks++;
+      if (reads == 0 || reads != expected)
+        mismatch($sformatf("POLL_TIMEOUT %0d, %0d wait states: %0d reads, the last answered %0d cycles after the first setup, expected %0d reads",
+                           timeout, waits, reads, reads > 0 ? answers[reads-1] - starts[0] : 0, expected));
+    end else begin
+      expect_result(prediction, ResultPass, ErrNone, $sformatf("POLL_TIMEOUT %0d matching at read %0d", timeout,
+                                                               mismatches + 1));
+      expect_true($sformatf("POLL_TIMEOUT %0d: %0d reads up to the match, expected %0d", timeout, reads, mismatches + 1),
+                  reads == mismatches + 1);
+    end
+  endtask
+
+  task automatic test_poll_timing();
+    logic [23:0] timeouts[$];
+    int unsigned runs;
+    int unsigned matched;
+    int unsigned cut_short;
+    setup_defaults();
+    matched = 0;
+    cut_short = 0;
+    timeouts = {24'd0, 24'd1, 24'd2, 24'd45, 24'd99, 24'd118};
+    runs = 0;
+    for (int waits = 0; waits <= 3; waits++) begin
+      net.wait_max = waits == 3 ? 3 : 0;
+      foreach (timeouts[k]) begin
+        poll_case(runs % NumTiles, timeouts[k], waits == 3 ? -1 : waits, 0, runs % 2);
+        runs++;
+      end
+    end
+
+    // a match after three mismatching reads, which the limit can cut short
+    net.wait_max = 3;
+    for (int unsigned limit = 2; limit <= 26; limit += 4) begin
+      poll_case(runs % NumTiles, limit, -1, 3, runs % 2);
+      if (last_prediction.result.result == ResultPass) matched++;
+      else cut_short++;
+      runs++;
+    end
+    expect_true($sformatf("the limit cut %0d polls short and let %0d match", cut_short, matched),
+                cut_short > 0 && matched > 0);
+    net.wait_max = 2;
+    net_slow.delete();
+  endtask
+
   task automatic run_test(string name);
     start_bench();
     case (name)
@@ -1622,6 +1894,11 @@
       "sched_random": test_sched_random();
       "overdue_own_run": test_overdue_own_run();
       "lookalikes": test_lookalikes();
+      "late_words_timeout": test_late_words_timeout();
+      "late_words_pass": test_late_words_pass();
+      "late_words_partial": test_late_words_partial();
+      "global_word": test_global_word();
+      "poll_timing": test_poll_timing();
       "random": test_random();
       default: mismatch($sformatf("no test named %s", name));
     endcase

@@ -346,6 +346,7 @@ module tb_sched_integ
   bit epoch_seen = 1'b0;
   bit [31:0] reset_words[5];
   int unsigned runs_seen = 0;
+  bit [15:0] run_number = '0;
 
   function automatic bit [2:0] next_epoch(bit [31:0] value);
     bit [2:0] epoch;
@@ -369,19 +370,21 @@ module tb_sched_integ
     config_words = '{reset_words[1], reset_words[2]};
     if (reset_words[0] != SyncCode || reset_words[1][31:29] != 3'd1 || reset_words[1][28:25] != epoch ||
         reset_words[1][24:8] != 0 || reset_words[1][7:0] != header_check(reset_words[1]) ||
-        reset_words[2] != 0 || reset_words[3] != crc32_words(config_words) ||
+        reset_words[2] != {run_number, 16'h0000} || reset_words[3] != crc32_words(config_words) ||
         reset_words[4][31:29] != 3'd2 || reset_words[4][28:8] != {epoch, 17'd0} ||
         reset_words[4][7:0] != header_check(reset_words[4])) begin
-      check_fail($sformatf("run %0d reset sequence %h %h %h %h %h, EPOCH read %h (epoch %0d expected)",
+      check_fail($sformatf("run %0d reset sequence %h %h %h %h %h, EPOCH read %h (epoch %0d and run number %0d expected)",
                            runs_seen, reset_words[0], reset_words[1], reset_words[2], reset_words[3],
-                           reset_words[4], epoch_read, epoch));
+                           reset_words[4], epoch_read, epoch, run_number));
     end
   endfunction
 
   always @(posedge clk) begin
+    if (!rst_n) run_number = '0;
     if (rst_n && sched_busy && !busy_q) begin
       epoch_seen = 1'b0;
       runs_seen++;
+      run_number = run_number == 16'hFFFF ? 16'd1 : run_number + 16'd1;
     end
     if (rst_n && arb_psel[Master] && arb_penable[Master] && arb_pready[Master] && !arb_pwrite[Master] &&
         !epoch_seen) begin
