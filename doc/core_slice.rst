@@ -369,9 +369,9 @@ Capture error
 a stream test the sticky fail flag is set one cycle later, so the core's compare
 result never reads as a pass. From then on the sequencer takes every word at one
 per cycle and answers each with a zero word, so no word that the node has queued
-is left waiting. Scan enable,
-shift pulses and capture requests stay low, the ring stays where it is, and the
-active mask is not copied again. The state is left only through an end marker,
+is left waiting. Scan enable, shift pulses and capture requests stay low, the
+ring stays where it is, and the active mask is not copied again. Mask words
+still write the staging mask. The state is left only through an end marker,
 and the next word after it starts a new test.
 
 Decompressor

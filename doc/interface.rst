@@ -367,7 +367,7 @@ Meeting points
      - the bit stays set
    * - ``STALE_CNT``, ``CRC_CNT``
      - counter clear and an event in the same cycle
-     - the counter reads zero afterwards and the event is lost
+     - the event is counted after the clear, so the counter reads 1
    * - ``CORE_STATUS`` fail bit
      - a clear and a new mismatch in the same cycle
      - the flag stays set

@@ -130,7 +130,10 @@ where ``F`` is ``0x1B`` (the polynomial ``x^64 + x^4 + x^3 + x + 1``) and
 ``D(c)`` has bit ``8k`` equal to ``c[k]`` for ``k`` from 0 to 7 and all other
 bits zero. The MISR is cleared by an accepted start and by the bus-domain
 reset, and it is updated only by the shifts of unloads 1 to ``P``, exactly
-``32 * P`` times per run. Its value is ``lbist_signature_o`` at all times.
+``32 * P`` times in a run without error. In a run that ends with a held-off
+scan (see Scan held off in the Core slice document), a shift word of these
+unloads that is taken in the cycle of the drop also updates it, although its
+shift did not reach the tile. Its value is ``lbist_signature_o`` at all times.
 
 Result
 ------

@@ -440,15 +440,21 @@ A ``STREAM`` command and the reset sequence end their wait as follows:
        wait
    * - every count equal
      - the wait ends and the run goes on
-   * - ``RETURN_TIMEOUT`` cycles with no returned word while waiting, and a
-       word returned since the command began and after the marker
+   * - the timer runs out (see below), and a word returned since the command
+       began and after the marker
      - error ``RETURN_MISSING``
    * - the same, with no such word
      - error ``RETURN_TIMEOUT``
 
-The timer starts when the last word of the command has been sent and
-restarts at every returned word. The egress stream is not compared bit for
-bit, because response bits can carry unknown values.
+A wait ends on equal counts only once the last returned packet has been
+checked to its end. The timer watches ``in_valid_i`` from the cycle after the
+last word of the command leaves (``out_valid_o`` and ``out_ready_i`` high). It
+runs out when ``in_valid_i`` is low in the first ``RETURN_TIMEOUT + 2`` of
+these cycles, or in the ``RETURN_TIMEOUT + 1`` cycles that follow one in which
+it is high. With a ``RETURN_TIMEOUT`` of 1 or more, a wait whose last returned
+packet makes the counts equal ends on them even when no word follows. With 0
+the timer runs out first, so the wait fails. The egress stream is not compared
+bit for bit, because response bits can carry unknown values.
 
 Scheduling
 ----------
@@ -596,17 +602,22 @@ error goes through the error sequence:
    the tile is released even when the network's ingress is searching for a
    SYNC after a header error.
 #. The block waits until the return checker has seen as many packets of each
-   kind as were sent since the run began, or until ``RETURN_TIMEOUT`` cycles
-   pass with no returned word. Return faults are ignored in this wait. The
-   reset sequence of this step carries the same run number, so when the
-   run's first marker was lost, its marker starts the count.
+   kind as were sent since the run began, or until its timer runs out as in
+   Return checking. Return faults are ignored in this wait. The reset
+   sequence of this step carries the same run number, so when the run's first
+   marker was lost, its marker starts the count.
 
 The result is then written with the first error of the run.
 
-An abort takes effect at the next word of a ``STREAM`` (the rewriter
-completes the open packet with filler), at once in a ``WAIT`` or ``POLL``, and
-otherwise at the end of the current APB access or reset sequence. An abort
-while no run is in progress or during the error sequence is ignored.
+An abort takes effect at once in a ``WAIT`` or ``POLL``, and at once during a
+command fetch, with the index of the command being fetched. While a ``STREAM``
+sends its image, it takes effect at the next image word that the rewriter would
+take from the read DMA. The rewriter takes its last image word no later than
+the cycle after the abort write's answer (the access cycle with ``pready_o``
+high), and the words it has already taken, at most 7, still leave before the
+filler that completes the open packet. Otherwise an abort takes effect at the
+end of the current APB access, reset sequence or return wait. An abort while no
+run is in progress or during the error sequence is ignored.
 
 Registers
 ---------
@@ -826,7 +837,7 @@ after the last enabled bit is cleared or disabled.
      - APB address of the network's ``EPOCH`` register
    * - ``RETURN_TIMEOUT``
      - 23:0
-     - cycles without a returned word before a return wait fails
+     - limit of the return wait's timer (see Return checking)
    * - ``POLL_TIMEOUT``
      - 23:0
      - cycles a ``POLL`` may take

@@ -104,9 +104,9 @@ run that matches one of them exactly:
   7, from the skid buffer and the rewriter's pipeline). Where the matching
   points give different results, the test reads the log entry to choose.
 * A return wait whose next returned word comes within 4 cycles of
-  ``RETURN_TIMEOUT`` may end either way, because the specification gives the
-  timer no cycle rule at the ports. The model predicts both outcomes of up to
-  four such waits in a run.
+  ``RETURN_TIMEOUT`` may end either way. The model was written before Return
+  checking gave the timer's exact cycle rule and does not follow it yet. It
+  predicts both outcomes of up to four such waits in a run.
 * After a failed EPOCH read the error sequence may carry any stream epoch.
 
 The scheduler state follows every register write of the bench, counts ticks
