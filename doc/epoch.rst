@@ -129,7 +129,10 @@ core's compare result is never a pass.
 
 When a set that turns the core off becomes active, the node sends an end marker
 behind the core's last shift word. The core slice then drains (see the core
-slice section) and the tile controller restores the tile.
+slice section) and the tile controller restores the tile. The stream's claim
+on the core lasts until the slice has drained, so when a pending set names the
+core again before that, the test request never falls. The tile then stays
+isolated, is not reset, and the next test runs under the same permit.
 
 A core that stays active with the same mode and mask reload keeps its word
 count and its test across the layout change. A change of mode or of mask

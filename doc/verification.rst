@@ -54,6 +54,9 @@ Structure
      - the LBIST run held off on its final word, the timeout registers, the
        stray acknowledge, refused capture and tile phase status, and the fail
        clear in the error state, included in the test class
+   * - ``dv/tb/tb_rejoin_tests.svh``
+     - a core that joins again while the release of its last test runs, and
+       the watcher that judges each such rejoin, included in the test class
    * - ``dv/tb/tb_checks.sv``
      - concurrent assertions on the top-level ports
    * - ``dv/checks/xdomain_edge_check.sv``
@@ -121,6 +124,14 @@ of X sources. The initial chain state is random.
      - same as the fabric
      - isolation (1 to 10 cycles) and tile reset (1 to 8 cycles). A tile reset
        loads a new random chain state.
+
+A test can also fix each handshake delay of a tile. The fabric and power
+controller models then take the rise delay of each acknowledge from its
+range (minimum equal to maximum) and the fall delay from a knob of its own
+(``drain_fall``, ``iso_fall``, ``reset_fall``), which takes the rise range
+when it is below zero. The OCC model waits ``occ_rise`` cycles before its
+first pulse and ``occ_fall`` cycles after the request falls before it drops
+the acknowledge. Both are 0 by default.
 
 The tile model reports each capture (chain state before and after), tile reset
 and bus reset to the reference model, tagged with the number of shifts the tile
@@ -718,6 +729,34 @@ egress never stalled.
        error state, with the test's packets still flowing, sticks through
        the rest of the packets and the end marker.
      - core slice (Scan held off, the fail flag set on the error event)
+   * - ``rejoin_stale_permit``
+     - core 0 runs a test to its end, then in four rounds joins, leaves after
+       0 to 3 idle cycles behind its last DATA packet, and joins again 2 idle
+       cycles behind the leaving layout, every word at one per cycle and with
+       fixed handshake delays. A rejoin whose pending set names the core
+       before the slice has drained must run in the same isolation with no
+       tile reset, drain or isolation release in between. Any other rejoin
+       must see the tile reset, the release and a new isolation. From one
+       idle cycle on, the rejoin must be restored with its CONFIG header at
+       the port before the tile reset begins. Every egress word, register
+       and capture is compared with the model, and each shift must fall in
+       an isolation that has not been reset.
+     - Epoch protocol (Joining and leaving), core slice (Tile-controller
+       outputs)
+   * - ``rejoin_stale_permit_wide``
+     - ``rejoin_stale_permit`` with 64-bit fields, two frames per round, 7
+       idle cycles before the rejoin and other handshake delays
+     - as ``rejoin_stale_permit``
+   * - ``rejoin_random``
+     - 40 rounds (``+rounds=N``) in which core 0 joins with a random mode,
+       mask reload, field and handshake delays, and leaves within 3 idle
+       cycles of its last DATA packet or after the egress has drained, with
+       0 to 8 idle cycles before the next join. The watcher of
+       ``rejoin_stale_permit`` judges every rejoin. The run prints the
+       carried-over and restored rejoins and fails unless each kind occurs
+       at least once, with at least one restored rejoin whose header reached
+       the port before the tile reset began.
+     - as ``rejoin_stale_permit``
 
 Throughput and reconfiguration tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,6 +9,7 @@ package cpn_tb_pkg;
     bit [31:0]   lanes;
     int unsigned width;
     bit [7:0]    mark;
+    bit          idle;
   } transfer_t;
 
   typedef struct {
@@ -28,6 +29,12 @@ package cpn_tb_pkg;
     bit          reset_drop;
     bit          occ_hold;
     bit          occ_drop;
+    // a fall delay below zero takes the rise range, and the OCC delays add cycles before each edge
+    int          drain_fall;
+    int          iso_fall;
+    int          reset_fall;
+    int unsigned occ_rise;
+    int unsigned occ_fall;
   } tile_knobs_t;
 
   typedef struct {
@@ -143,6 +150,11 @@ package cpn_tb_pkg;
       tile_knobs[c].reset_drop = 1'b0;
       tile_knobs[c].occ_hold = 1'b0;
       tile_knobs[c].occ_drop = 1'b0;
+      tile_knobs[c].drain_fall = -1;
+      tile_knobs[c].iso_fall = -1;
+      tile_knobs[c].reset_fall = -1;
+      tile_knobs[c].occ_rise = 0;
+      tile_knobs[c].occ_fall = 0;
     end
   endfunction
 

@@ -999,6 +999,7 @@ package tb_test_pkg;
     `include "tb_probe_tests.svh"
 
     `include "tb_net_tests.svh"
+    `include "tb_rejoin_tests.svh"
 
     task run_test();
       case (test_name)
@@ -1090,6 +1091,9 @@ package tb_test_pkg;
         "probe_width_split": test_probe_width_split();
         "probe_width_backlog": test_probe_width_backlog();
         "probe_width_header": test_probe_width_header();
+        "rejoin_stale_permit": test_rejoin_stale_permit(1'b0);
+        "rejoin_stale_permit_wide": test_rejoin_stale_permit(1'b1);
+        "rejoin_random": test_rejoin_random();
         default: check_fail($sformatf("unknown test %s", test_name));
       endcase
       end_test();

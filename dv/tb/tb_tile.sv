@@ -30,10 +30,12 @@ module tb_tile
 
   typedef enum int {
     OccIdle,
+    OccStart,
     OccPulse1,
     OccPulse2,
     OccDone,
-    OccRelease
+    OccRelease,
+    OccEnd
   } occ_state_e;
 
   // chain storage, written by the shift, the capture pulses and the tile reset
@@ -53,6 +55,7 @@ module tb_tile
   logic occ_meta;
   logic occ_sync;
   occ_state_e occ_state;
+  int unsigned occ_count;
 
   logic [2:0] req_meta;
   logic [2:0] req_sync;
@@ -86,7 +89,8 @@ module tb_tile
   // A test may hold an acknowledge high or pull it low for as long as it likes, as a slow,
   // stuck or faulty far side would. The handshake behind it runs on unchanged.
   assign occ_ack_o = ((occ_state == OccDone) || (occ_state == OccRelease) ||
-                      tile_knobs[Core].occ_hold) && !tile_knobs[Core].occ_drop;
+                      (occ_state == OccEnd) || tile_knobs[Core].occ_hold) &&
+                     !tile_knobs[Core].occ_drop;
   assign drain_ack_o = (ack[0] || tile_knobs[Core].drain_hold) && !tile_knobs[Core].drain_drop;
   assign iso_ack_o = (ack[1] || tile_knobs[Core].iso_hold) && !iso_ack_drop[Core];
   assign tile_rst_ack_o = (ack[2] || tile_knobs[Core].reset_hold) && !tile_knobs[Core].reset_drop;
@@ -178,6 +182,19 @@ module tb_tile
     case (occ_state)
       OccIdle: begin
         if (occ_sync && reset_cycles >= 3 && !tile_knobs[Core].occ_dead) begin
+          if (tile_knobs[Core].occ_rise > 0) begin
+            occ_count <= tile_knobs[Core].occ_rise;
+            occ_state <= OccStart;
+          end else begin
+            xfill <= random_state();
+            occ_state <= OccPulse1;
+          end
+        end
+      end
+      OccStart: begin
+        if (occ_count > 1) begin
+          occ_count <= occ_count - 1;
+        end else begin
           xfill <= random_state();
           occ_state <= OccPulse1;
         end
@@ -200,7 +217,14 @@ module tb_tile
         occ_state <= OccRelease;
       end
       OccRelease: begin
-        if (!occ_sync) occ_state <= OccIdle;
+        if (!occ_sync) begin
+          occ_count <= tile_knobs[Core].occ_fall;
+          occ_state <= (tile_knobs[Core].occ_fall > 0) ? OccEnd : OccIdle;
+        end
+      end
+      OccEnd: begin
+        if (occ_count > 1) occ_count <= occ_count - 1;
+        else occ_state <= OccIdle;
       end
       default: occ_state <= OccIdle;
     endcase
@@ -208,6 +232,7 @@ module tb_tile
 
   initial begin
     occ_state = OccIdle;
+    occ_count = 0;
     occ_meta = 1'b0;
     occ_sync = 1'b0;
   end
@@ -224,7 +249,11 @@ module tb_tile
     end
   end
 
-  function automatic int unsigned handshake_delay(int unsigned index);
+  function automatic int unsigned handshake_delay(int unsigned index, bit rising);
+    int fall;
+    fall = (index == 0) ? tile_knobs[Core].drain_fall :
+           (index == 1) ? tile_knobs[Core].iso_fall : tile_knobs[Core].reset_fall;
+    if (!rising && fall >= 0) return fall;
     case (index)
       0: return random_range(tile_knobs[Core].drain_min, tile_knobs[Core].drain_max);
       1: return random_range(tile_knobs[Core].iso_min, tile_knobs[Core].iso_max);
@@ -239,7 +268,7 @@ module tb_tile
       if (req_sync[i] != ack[i]) begin
         if (!waiting[i]) begin
           waiting[i] = 1'b1;
-          wait_count[i] = handshake_delay(i);
+          wait_count[i] = handshake_delay(i, req_sync[i]);
         end else if (wait_count[i] > 0) begin
           wait_count[i]--;
         end else if (!(i == 0 && req_sync[i] && tile_knobs[Core].drain_never)) begin

@@ -208,7 +208,12 @@ module tb_top
       tx_current = tx_queue.pop_front();
       tx_holding = 1'b1;
     end
-    if (tx_holding && ($urandom % 100) < valid_percent) begin
+    if (tx_holding && tx_current.idle) begin
+      in_valid <= 1'b0;
+      in_data <= $urandom;
+      bus.in_mark <= '0;
+      tx_holding = 1'b0;
+    end else if (tx_holding && ($urandom % 100) < valid_percent) begin
       in_valid <= 1'b1;
       in_data <= tx_current.lanes;
       bus.in_mark <= tx_current.mark;
