@@ -12,18 +12,18 @@ Size laid out
 -------------
 
 One layout is limited to 40,000 cells. The top at 16 cores synthesizes to
-about 282,000 cells, so the top is laid out whole at the largest
+about 281,000 cells, so the top is laid out whole at the largest
 ``NumCores`` that stays under the limit. The synthesized cell count grows by
-about 16,000 cells a core. Each count below is from the synthesis target at
-that size (``make synth SYNTH_SIZES=N``). The counts at 1 and 3 cores were
-taken before the timeout registers and the last changes to the tile
-controller and the epoch unit, which together added about 2,100 cells at 2
-cores. The 2-core top is 237 cells under the limit.
+about 16,000 cells a core. The counts at 1 and 3 cores are from the synthesis
+target at that size (``make synth SYNTH_SIZES=N``) on an earlier RTL, which
+was about 2,300 cells smaller at 2 cores. The count at 2 cores is from the
+synthesis step of ``make pnr-net`` on the present RTL, 80 cells under the
+limit.
 
 The field test scheduler is laid out whole at 16 tiles, from its own
 configuration (``pnr/sched/config.mk``) and constraints
-(``syn/cpn_sched_top.sdc``), by ``make pnr-sched``. Its figures are in the
-README.
+(``syn/cpn_sched_top.sdc``), by ``make pnr-sched``. It has the single clock
+``clk_i`` at 400 MHz.
 
 .. list-table:: Synthesized cells by size, ASAP7 slow corner
    :header-rows: 1
@@ -33,7 +33,7 @@ README.
    * - 1
      - 21,559
    * - 2
-     - 39,763
+     - 39,920
    * - 3
      - 53,246
 
@@ -47,9 +47,13 @@ of synthesis covers 16 and 24 cores.
 Constraints
 -----------
 
-The clocks are those of the specification: ``clk_i`` at 400 MHz (2,500 ps),
-``pclk_i`` at 50 MHz and ``tck_i`` at 20 MHz. Every port except the clocks
-has a maximum and a minimum delay against its own clock.
+``clk_i`` is timed at 400 MHz (2,500 ps). ``pclk_i`` and ``tck_i`` are timed
+at the fastest that the interface allows (Interface, Register access near a
+reset), ``pclk_i`` at the ``clk_i`` frequency (2,500 ps) and ``tck_i`` at a
+quarter of it (10,000 ps). The scheduler drives the register port from its
+APB master on ``clk_i``, so ``pclk_i`` runs at that rate in the field test
+system. Every port except the clocks has a maximum and a minimum delay against
+its own clock.
 
 .. list-table:: Port delays
    :header-rows: 1
@@ -123,58 +127,75 @@ Flow settings
 it cannot parse, and on any unrouted net, router DRC violation or negative
 setup or hold slack at either corner.
 
-The sign-off script also asks the timer, for every port but the three clocks,
+The sign-off script also asks the timer, for every port but the clocks,
 for a timed path at the maximum and at the minimum delay (from an input, to
 an output). A port whose minimum or maximum delay is missing has no such
-path and fails the run. Twelve ports are left out and counted apart, because
-the constraints leave them untimed on purpose: the tile acknowledges and the
-``rst_ni``, ``tile_ctl_rst_ni`` and ``trst_ni`` inputs enter synchronizers,
-and ``penable_i`` reaches no register, because the APB port starts a transfer
-on ``psel_i`` and checks ``penable_i`` only by an assertion. Their delays are
-set in the constraints all the same.
+path and fails the run. Twelve ports of the network are left out and counted
+apart, because the constraints leave them untimed on purpose: the tile
+acknowledges and the ``rst_ni``, ``tile_ctl_rst_ni`` and ``trst_ni`` inputs
+enter synchronizers, and ``penable_i`` reaches no register, because the APB
+port starts a transfer on ``psel_i`` and checks ``penable_i`` only by an
+assertion. Their delays are set in the constraints all the same. Of the
+scheduler, 29 ports are left out: the idle inputs and ``rst_ni`` enter
+synchronizers, and with 64-bit flash data the burst type, the beat size, the
+upper four length bits and the low three address bits are constants driven by
+tie cells.
 
 Results
 -------
 
-Every figure below was measured at ``NumCores`` = 2 by ``make pnr`` on the
-tree that holds this section. The whole run took 4 to 9 minutes on a shared
-machine, with the layout on 4 cores.
+Every figure below was measured on the tree that holds this section, the
+network at ``NumCores`` = 2 by ``make pnr-net`` and the scheduler at
+``NumTiles`` = 16 by ``make pnr-sched``, the two halves of ``make pnr``. On a
+shared 8-core machine, with the layout on 4 cores, ``make pnr-net`` took
+4 minutes and ``make pnr-sched`` 3 minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
-     - Measured
+     - Network
+     - Scheduler
    * - cells after synthesis
      - under 40,000
-     - 39,763
+     - 39,920
+     - 34,825
    * - cells after layout (logic, without fill, decap and tap cells)
      - none set
-     - 48,500
+     - 48,517
+     - 39,700
    * - signal nets, unrouted nets
      - every net routed
-     - 49,286 nets, 0 unrouted
+     - 49,303 nets, 0 unrouted
+     - 40,045 nets, 0 unrouted
    * - router DRC violations
      - none
      - 0
+     - 0
    * - worst setup slack, WC and BC
      - not negative
-     - +715.4 ps and +1,444.2 ps
+     - +750.9 ps and +1,363.5 ps
+     - +625.9 ps and +1,384.3 ps
    * - worst hold slack, WC and BC
      - not negative
-     - +56.3 ps and +24.9 ps
+     - +59.9 ps and +24.2 ps
+     - +64.0 ps and +29.0 ps
    * - ports with a timed path at their minimum and maximum delay
      - every port but the clocks
      - 1,190 of 1,190, and 12 untimed on purpose
+     - 340 of 340, and 29 untimed on purpose
    * - routed netlist against the RTL
      - equivalent
      - equivalent
-   * - top-level test on the synthesized netlist
+     - equivalent
+   * - test on the synthesized netlist
      - passes
-     - passes, 646 egress words and 457 shifts checked
+     - ``pattern_sets`` passes, 646 egress words and 457 shifts checked
+     - ``smoke`` passes, 189 checks in 2 runs
    * - control outputs after a reset from unknown state
      - all known
+     - all known on 200 edges
      - all known on 200 edges
 
 Equivalence
@@ -183,10 +204,11 @@ Equivalence
 The equivalence checker compares the routed netlist, with fill, decap and tap
 cells removed, with a reference read from the RTL at the same size, using the
 inner stages that synthesis kept as hints. Registers are matched freely, and
-an unknown value in the RTL may take any value. Because the design has three
-clocks, pulses on clocks and resets and the crossings between the clocks are
-not checked by it. The design has no scan chains of its own, so no port is
-removed from either side.
+an unknown value in the RTL may take any value. Because the network has
+three clocks, pulses on clocks and resets and the crossings between the
+clocks are not checked by it, and the scheduler is checked with the same
+settings. Neither block has scan chains of its own, so no port is removed
+from either side.
 
 Gate-level checks
 -----------------
@@ -210,11 +232,19 @@ The reset check (``dv/gls/gls_reset_tb.sv``) holds every reset low for 20
 ``tdo_o`` are known, and that every one of them except ``in_ready_o`` and
 ``tdo_o`` is low.
 
+The scheduler's synthesized 16-tile netlist is run the same way. Its test is
+``smoke`` of the standalone testbench in ``dv/sched/``. Its reset check
+(``dv/gls/gls_sched_reset_tb.sv``) holds ``rst_ni`` low, releases it, and then
+checks for 200 ``clk_i`` edges that ``arvalid_o``, ``out_valid_o``,
+``m_psel_o``, ``m_penable_o``, ``busy_o``, ``irq_o``, ``pready_o`` and
+``pslverr_o`` are low and that ``in_ready_o`` and ``rready_o`` are high.
+
 Not run
 -------
 
 * Layout at 16 and 24 cores, which are past the cell limit. Their synthesis
   and timing before placement are measured by ``make synth``.
+* Layout of the scheduler at 4 and 24 tiles.
 * A design rule check other than the router's and an LVS. The kit has no
   sign-off rule deck beyond the flow's.
 * Gate-level simulation with cell delays, and of the routed netlist.

@@ -1,7 +1,9 @@
-# clocks in ps, the time unit of the ASAP7 libraries: bus 400 MHz, APB 50 MHz, TAP 20 MHz
+# Clocks are in ps, the time unit of the ASAP7 libraries. pclk_i and tck_i
+# are timed at the fastest the interface allows, pclk_i at the clk_i
+# frequency and tck_i at a quarter of it.
 set bus_period 2500
-set apb_period 20000
-set tap_period 50000
+set apb_period 2500
+set tap_period 10000
 
 create_clock -name clk_i -period $bus_period [get_ports clk_i]
 create_clock -name pclk_i -period $apb_period [get_ports pclk_i]

@@ -31,7 +31,7 @@ module gls_reset_tb;
   logic                               irq;
   int unsigned                        checks;
 
-  // clocks of the specification: 400 MHz, 50 MHz and 20 MHz
+  // bus, APB and TAP clocks
   initial clk = 1'b0;
   always #1.25ns clk = ~clk;
   initial pclk = 1'b0;
