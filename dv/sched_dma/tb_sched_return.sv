@@ -250,6 +250,22 @@ module tb_sched_return
     foreach (words[i]) flight.push_back('{words[i], cycle});
   endtask
 
+  // a run whose reset sequence and error sequence give up while their six
+  // packets are still in the network
+  task automatic slow_run();
+    timeout = ReturnTimeoutW'(10);
+    latency = SlowLatency;
+    run_start(1'b0);
+    command_start();
+    reset_sequence(FaultNone);
+    expect_outcome(ErrReturnTimeout, "slow reset sequence", 1'b1);
+    drain = 1'b1;
+    command_start();
+    reset_sequence(FaultNone);
+    expect_outcome(ErrReturnTimeout, "slow error sequence", 1'b1);
+    drain = 1'b0;
+  endtask
+
   task automatic command_start();
     start <= 1'b1;
     @(posedge clk);
@@ -574,19 +590,7 @@ module tb_sched_return
       end
       "earlier": begin
         for (int unsigned round = 0; round < 10; round++) begin
-          // a run whose reset sequence and error sequence give up while
-          // their six packets are still in the network
-          timeout = ReturnTimeoutW'(10);
-          latency = SlowLatency;
-          run_start(1'b0);
-          command_start();
-          reset_sequence(FaultNone);
-          expect_outcome(ErrReturnTimeout, "slow reset sequence", 1'b1);
-          drain = 1'b1;
-          command_start();
-          reset_sequence(FaultNone);
-          expect_outcome(ErrReturnTimeout, "slow error sequence", 1'b1);
-          drain = 1'b0;
+          slow_run();
 
           // the next run loses its own packets while those six come back
           timeout = ReturnTimeoutW'(400);
@@ -606,17 +610,7 @@ module tb_sched_return
 
           // the same slow run, then a run whose packets all return behind
           // those of the slow run
-          timeout = ReturnTimeoutW'(10);
-          latency = SlowLatency;
-          run_start(1'b0);
-          command_start();
-          reset_sequence(FaultNone);
-          expect_outcome(ErrReturnTimeout, "slow reset sequence", 1'b1);
-          drain = 1'b1;
-          command_start();
-          reset_sequence(FaultNone);
-          expect_outcome(ErrReturnTimeout, "slow error sequence", 1'b1);
-          drain = 1'b0;
+          slow_run();
           timeout = ReturnTimeoutW'(400);
           latency = Latency;
           run_start_now();
