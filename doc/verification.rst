@@ -1256,7 +1256,7 @@ each point names an event of the specification, not a state of the design.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-.. list-table:: RTL coverage, ``make coverage``, 128 tests
+.. list-table:: RTL coverage, ``make coverage``, 142 tests
    :header-rows: 1
 
    * - Figure
@@ -1264,16 +1264,16 @@ Measured figures
      - Measured
    * - lines
      - at least 90 %
-     - 96.1 % (946 of 984 points)
+     - 97.2 % (990 of 1,019 points)
    * - branches
      - at least 90 %
-     - 92.8 % (1,502 of 1,618 points)
+     - 93.5 % (1,549 of 1,656 points)
    * - cover points of the test plan and the RTL
      - every one hit
-     - 58 of 58
+     - 60 of 60
    * - cover properties of the RTL
      - every one hit
-     - 3 of 3
+     - 5 of 5
 
 .. list-table:: Ten least covered files
    :header-rows: 1
@@ -1287,30 +1287,30 @@ Measured figures
    * - ``rtl/bus/cpn_launch.sv``
      - 41 of 54 (75.9 %)
      - 50 of 72 (69.4 %)
-   * - ``rtl/regs/cpn_regs.sv``
-     - 86 of 98 (87.8 %)
-     - 76 of 84 (90.5 %)
    * - ``rtl/node/cpn_node.sv``
      - 51 of 51
      - 120 of 136 (88.2 %)
-   * - ``rtl/core/cpn_core_slice.sv``
-     - 48 of 48
-     - 146 of 160 (91.2 %)
    * - ``rtl/node/cpn_node_epoch.sv``
      - 289 of 289
      - 461 of 510 (90.4 %)
-   * - ``rtl/common/cpn_cross_responder.sv``
-     - 19 of 20 (95.0 %)
-     - 42 of 44 (95.5 %)
+   * - ``rtl/core/cpn_core_slice.sv``
+     - 64 of 64
+     - 178 of 192 (92.7 %)
    * - ``rtl/bus/cpn_framer.sv``
      - 16 of 17 (94.1 %)
      - 18 of 18
+   * - ``rtl/regs/cpn_regs.sv``
+     - 118 of 122 (96.7 %)
+     - 103 of 104 (99.0 %)
    * - ``rtl/tile/cpn_tile_ctl.sv``
-     - 44 of 44
-     - 45 of 46 (97.8 %)
+     - 51 of 51
+     - 57 of 58 (98.3 %)
    * - ``rtl/bus/cpn_cfg_check.sv``
      - 16 of 16
      - 28 of 28
+   * - ``rtl/bus/cpn_egress.sv``
+     - 18 of 18
+     - 18 of 18
 
 Every other file reaches all its points. ``cpn_crc32`` and
 ``cpn_phase_shifter`` hold no point.
