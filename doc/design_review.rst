@@ -129,10 +129,12 @@ Field test scheduler
 The plan of the field test scheduler was reviewed the same way, with the
 requirements and the network's plan beside it. The budgets were recomputed
 and hold: with 32-bit flash data, 32 cycles of read latency need three
-16-beat bursts in flight, and the design allows four. Every finding below is
-fixed in the design. Tests named ``sched_integ_*`` run the scheduler with
-``cpn_top`` at 4 tiles, the others run the scheduler alone against its
-reference model.
+16-beat bursts in flight, and the design allows four. The rows from T6 on
+come from a review of the return-marker, ``POLL`` and permit changes, which
+found no fault in the last two. Every finding below is fixed in the design or
+in the specification. Tests
+named ``sched_integ_*`` run the scheduler with ``cpn_top`` at 4 tiles, the
+others run the scheduler alone against its reference model.
 
 .. list-table::
    :header-rows: 1
@@ -193,3 +195,58 @@ reference model.
        a format error, and a CONFIG with more than one record is a format
        error.
      - ``sched_t5_c4``, ``sched_t5_c16``
+   * - T6
+     - A run whose error wait ends on its timer can leave its error sequence
+       in front of node 0, and the next run then starts with the same epoch.
+       At 4 tiles with ``RETURN_TIMEOUT`` 200, run 1 tests tile 0 from an
+       ``EPOCH`` of active 0. Its reset sequence takes epoch 1, and its
+       ``STREAM`` sends tile 0's CONFIG in epoch 2 and an empty DATA packet.
+       Tile 0 acknowledges its drain 500 cycles after the request, so node 0
+       holds the DATA header, the wait ends with ``RETURN_MISSING``, and the
+       five words of the error sequence (epoch 3) queue behind the held header
+       while the error wait runs out. Run 2 for tile 1 reads ``EPOCH`` while node 0
+       still holds, sees active 1 and pending 2, and takes epoch 3 for its
+       reset sequence. Its CONFIG reaches the nodes when run 1's epoch 3 is
+       active, so every node takes a loss of the stream source and retires
+       the set, and its DATA packet is stale and dropped by the egress. Run 2
+       ends with ERROR ``RETURN_MISSING`` on a healthy tile, which is then
+       held off.
+     - Moderate
+     - A run's epochs continue after the last epoch that the block
+       allocated, not after the network's active epoch, so they follow those
+       of the runs before it in the stream (Epochs). The first run after
+       reset still starts from ``EPOCH``.
+     - ``sched_stale_epoch_c4``, ``sched_stale_epoch_c16`` and their 32-bit
+       rows, the rewriter bench's stale-``EPOCH`` case, the proof
+       ``cpn_sched_rewrite_epoch``. ``sched_integ_t6_epoch_c4`` runs the case
+       on the network, but there node 0 released the header before run 2
+       read ``EPOCH``, so it passes on the old design too
+   * - T7
+     - ``busy_o`` low no longer means that the network is free of the
+       scheduler's words, but Integration rules still let software switch the
+       tester multiplexer as soon as ``STATUS.BUSY`` is low. After run 1 of
+       T6 ends, software hands the stream to the tester. The tester receives
+       run 1's held DATA packet and its whole error sequence ahead of its own
+       packets, and a tester that allocates its epoch from ``EPOCH`` as the
+       scheduler does meets the collision of T6.
+     - Moderate
+     - Integration rules state that a run that ended with ERROR can leave
+       words in the network, and that software then switches the multiplexer
+       only after a reset of the network's bus domain.
+     - a rule of use, not tested
+   * - T8
+     - Return checking says that words of an earlier run are taken for the
+       marker only after 65,535 runs, across a scheduler reset, or when a
+       DATA payload holds the three marker words in a row. The egress
+       recomputes every frame CRC word, which is not payload. An earlier run
+       whose frame ends in the SYNC code and a CONFIG header with a record
+       count of 0 and a good check code (an image may carry any payload) has
+       its frame CRC word, which covers the response bits, hold the later
+       run's number in bits 31:16 in about one frame in 65,536. The later
+       run takes those three words as its marker, frames and counts from
+       there, and ends with ERROR (a bad CRC or extra packets) on a healthy
+       tile.
+     - Minor
+     - The limit names any three returned words of an earlier run in a row
+       outside its reset sequences, payload and frame CRC words alike.
+     - a stated limit, not tested

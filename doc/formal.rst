@@ -713,6 +713,19 @@ the bench actually made, so they need no assumption.
      - covers by 15
      - as the ``flow`` proof
      - 10.3 s
+   * - ``cpn_sched_rewrite_epoch``
+     - rewriter, two runs
+     - every CONFIG epoch sent equals that of an epoch model of its own,
+       which continues after the last epoch of the run before
+     - bounded, 21
+     - as the ``flow`` proof, with a second run and free ``EPOCH`` values
+     - 252.7 s
+   * - ``cpn_sched_rewrite_epoch_reach``
+     - rewriter, two runs
+     - covers: a second run with both skip values set
+     - covers by 21 (reached at 20)
+     - as the ``epoch`` proof
+     - not timed
    * - ``cpn_sched_pick_tiles2`` to ``cpn_sched_pick_tiles4``
      - pick, ``NumTiles`` 2, 3 and 4
      - one eligible tile a grant, pick rules, progress within

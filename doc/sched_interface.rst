@@ -331,8 +331,13 @@ Epochs
 ~~~~~~
 
 The stream epochs of a run are the four-bit epochs with bit 3 (the source
-bit) clear. At run start the next epoch is ``(A + 1) mod 8``, where ``A`` is
-bits 2:0 of the ``EPOCH`` value read. The run's skip set holds ``A`` when bit
+bit) clear. At run start the next epoch is one after the last epoch that the
+block allocated, modulo 8, because words of the run before, and its CONFIG
+packets, can still be ahead of the run's own in the network. For the first
+run after reset it is ``(A + 1) mod 8``, where ``A`` is bits 2:0 of the
+``EPOCH`` value read, so words still in the network from before a reset of
+the scheduler can meet the epochs of the runs after it. The run's skip set
+holds ``A`` when bit
 4 (active valid) is set and bit 3 is clear, and bits 10:8 when bit 12
 (pending valid) is set and bit 11 is clear. Each epoch is allocated as the
 next epoch, advanced past any value in the skip set, and the next epoch is
@@ -405,8 +410,9 @@ the reset sequences of the run itself send such a packet, so every word that
 returns before the marker belongs to an earlier run. Such words restart the
 timer below and are otherwise ignored. They are neither checked nor counted.
 Words of an earlier run are taken for the marker only when that run started
-65,535 runs before or before a reset of the scheduler, or when the payload of
-one of its DATA packets holds the three marker words in a row.
+65,535 runs before or before a reset of the scheduler, or when three of its
+words in a row outside its reset sequences (payload or frame CRC words, which
+the network recomputes) equal the marker.
 
 As in the network's own SYNC search, every SYNC word before the marker that
 does not complete a marker starts a new one, also when it follows another
@@ -977,7 +983,9 @@ Integration rules
   ``WRITE``, but the reset sequence of its run goes first.
 * The stream ports reach the network through the chip's tester
   multiplexer. Software switches it only while ``STATUS.BUSY`` is low and no
-  tester stream is in flight.
+  tester stream is in flight. A run that ended with ERROR can leave its words
+  in the network, so after such a run software switches the multiplexer only
+  after a reset of the network's bus domain.
 * While the scheduler is enabled, software does not reconfigure the
   network's stream layout.
 * A program waits for the tile controller's restore to finish (the network's

@@ -148,8 +148,10 @@ Rewriter (``cpn_sched_rewrite``)
 It parses, checks and rewrites the words of a ``STREAM`` as the interface
 specification describes, generates the reset sequence and the filler, and
 drives the stream output through a skid buffer. It allocates epochs and
-keeps the epoch map, both set up by ``start_i``. ``run_i`` is the run number,
-which must be stable from ``start_i`` to the end of the run. It is sent in
+keeps the epoch map, both set up by ``start_i``. A register holds the last
+epoch allocated since reset, and every run after the first starts one after
+it rather than after the active epoch in ``epoch_i``. ``run_i`` is the run
+number, which must be stable from ``start_i`` to the end of the run. It is sent in
 bits 31:16 of the reset sequence's global word. ``sent_o`` carries a pulse
 per kind when the first word of a packet is accepted at ``out_ready_i``. When
 it finds an error it takes no further words, completes the open packet, and

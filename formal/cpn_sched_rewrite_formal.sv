@@ -14,6 +14,7 @@ module cpn_sched_rewrite_formal
   parameter int unsigned MaxWords = 10,
   parameter int unsigned MaxFrames = 2,
   parameter bit FullFlow = 1'b0,
+  parameter bit SecondRun = 1'b0,
   parameter logic [31:0] FreeMask = 32'h0800_0001,
   parameter logic [31:0] Pattern = 32'h05A5_A5A0,
   localparam int unsigned CountW = 5
@@ -274,6 +275,51 @@ module cpn_sched_rewrite_formal
                        out_data[WordW-1:NodeLsb] ==
                        (retarget_q ? tile_q : track_data_q[WordW-1:NodeLsb]);
 
+  // Epochs of sent CONFIG headers. A run goes on after the last epoch
+  // allocated since reset, the first run after the active epoch of EPOCH,
+  // and either start skips the active and pending epochs of EPOCH.
+  logic       allocated_q;
+  logic       second_run_q;
+  logic [2:0] last_epoch_q;
+  logic [2:0] next_epoch_q;
+  logic [1:0] skip_valid_q;
+  logic [2:0] skip_q[2];
+  logic [2:0] expect_epoch;
+  logic       out_config;
+
+  always_comb begin
+    expect_epoch = next_epoch_q;
+    for (int n = 0; n < 2; n++) begin
+      if ((skip_valid_q[0] && expect_epoch == skip_q[0]) ||
+          (skip_valid_q[1] && expect_epoch == skip_q[1])) begin
+        expect_epoch = expect_epoch + 3'd1;
+      end
+    end
+  end
+
+  assign out_config = out_fire && out_kind == BeatHeader &&
+                      out_data[WordW-1:TypeLsb] == PktConfig;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q <= 1'b0;
+      second_run_q <= 1'b0;
+      last_epoch_q <= '0;
+      next_epoch_q <= '0;
+      skip_valid_q <= '0;
+      skip_q <= '{default: '0};
+    end else if (start_i) begin
+      second_run_q <= allocated_q;
+      next_epoch_q <= (allocated_q ? last_epoch_q : epoch_i[2:0]) + 3'd1;
+      skip_valid_q <= {epoch_i[12] && !epoch_i[11], epoch_i[4] && !epoch_i[3]};
+      skip_q <= '{epoch_i[2:0], epoch_i[10:8]};
+    end else if (out_config) begin
+      allocated_q <= 1'b1;
+      last_epoch_q <= expect_epoch;
+      next_epoch_q <= expect_epoch + 3'd1;
+    end
+  end
+
   // previous cycle
   logic              started_q;
   logic [CountW-1:0] track_q;
@@ -324,6 +370,9 @@ module cpn_sched_rewrite_formal
         end
       end
     end
+    if (checked && out_config) begin
+      assert (out_data[EpochLsb+:EpochW] == {1'b0, expect_epoch});
+    end
     if (checked && check_track) begin
       assert (out_kind == track_kind_q && out_record == track_record_q);
       if (track_kind_q == BeatHeader) begin
@@ -344,6 +393,9 @@ module cpn_sched_rewrite_formal
       cover (out_fire && out_kind == BeatCrc && !fill && !failed_here);
       cover (out_fire && out_kind == BeatCrc && failed_here);
       cover (out_fire && fill && out_kind != BeatCrc);
+      if (SecondRun) begin
+        cover (out_config && second_run_q && skip_valid_q == 2'b11);
+      end
     end
   end
 `endif

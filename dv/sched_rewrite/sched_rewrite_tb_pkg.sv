@@ -78,6 +78,8 @@ package sched_rewrite_tb_pkg;
     int unsigned tile;
     logic [15:0] run;
     bit [2:0] next_epoch;
+    bit [2:0] last_epoch;
+    bit       allocated;
     bit [2:0] skip[$];
     bit [3:0] map_stored[$];
     bit [2:0] map_given[$];
@@ -105,7 +107,7 @@ package sched_rewrite_tb_pkg;
                            input logic [31:0] epoch_reg);
       tile = run_tile;
       run = run_number;
-      next_epoch = epoch_reg[2:0] + 3'd1;
+      next_epoch = (allocated ? last_epoch : epoch_reg[2:0]) + 3'd1;
       skip.delete();
       if (epoch_reg[4] && !epoch_reg[3]) skip.push_back(epoch_reg[2:0]);
       if (epoch_reg[12] && !epoch_reg[11]) skip.push_back(epoch_reg[10:8]);
@@ -123,7 +125,15 @@ package sched_rewrite_tb_pkg;
       epoch = next_epoch;
       while (skipped(epoch)) epoch = epoch + 3'd1;
       next_epoch = epoch + 3'd1;
+      last_epoch = epoch;
+      allocated = 1'b1;
       return epoch;
+    endfunction
+
+    // a reset of the rewriter forgets every epoch it allocated
+    function void reset();
+      allocated = 1'b0;
+      last_epoch = '0;
     endfunction
 
     function void clear_result();

@@ -282,6 +282,7 @@ module tb_sched_rewrite #(
     rst_n = 1'b0;
     resets++;
     op_reset = 1'b1;
+    model.reset();
     feeding = 1'b0;
     abort_wait = 0;
     repeat (rng_test.range(1, 3)) begin
@@ -329,12 +330,13 @@ module tb_sched_rewrite #(
 
   // the run number is held for the whole run, the tile and epoch only at the start
   task automatic run_start();
-    int unsigned run_tile;
-    logic [RunNumberW-1:0] run_number;
-    logic [31:0] epoch_reg;
-    run_tile = rng_test.below(TileLimit);
-    run_number = RunNumberW'(rng_test.range(1, 65535));
-    epoch_reg = 32'(rng_test.next());
+    run_start_with(rng_test.below(TileLimit), RunNumberW'(rng_test.range(1, 65535)),
+                   32'(rng_test.next()));
+  endtask
+
+  task automatic run_start_with(input int unsigned run_tile,
+                                input logic [RunNumberW-1:0] run_number,
+                                input logic [31:0] epoch_reg);
     start <= 1'b1;
     tile <= TileIdW'(run_tile);
     run <= run_number;
@@ -345,6 +347,67 @@ module tb_sched_rewrite #(
     epoch <= 32'(rng_test.next());
     model.run_start(run_tile, run_number, epoch_reg);
     gen.new_run(run_tile);
+  endtask
+
+  // one good CONFIG packet, whatever faults the test draws elsewhere
+  task automatic config_op();
+    logic [31:0] image[$];
+    int unsigned saved[4];
+    saved = '{gen.foreign_percent, gen.source_percent, gen.records_percent,
+              gen.global_percent};
+    gen.foreign_percent = 0;
+    gen.source_percent = 0;
+    gen.records_percent = 0;
+    gen.global_percent = 0;
+    gen.add_config(image, 1'b1);
+    {gen.foreign_percent, gen.source_percent, gen.records_percent, gen.global_percent} =
+        {saved[0], saved[1], saved[2], saved[3]};
+    feed_data = image;
+    feed_resp.delete();
+    foreach (image[i]) feed_resp.push_back(2'd0);
+    run_op(RwOpStream, image.size(), 32'h0000_1000, 1'b1, 1'b0);
+  endtask
+
+  function automatic void expect_last_epoch(input string step, input bit [2:0] expected);
+    if (model.error != CodeNone || model.last_epoch != expected) begin
+      fail($sformatf("%s: last epoch %0d (error %s), expected %0d", step, model.last_epoch,
+                     error_name(model.error), expected));
+    end
+  endfunction
+
+  // Runs whose EPOCH value still shows the active and pending epochs of the
+  // run before must go on after that run's last epoch. The expected epochs
+  // are worked out by hand from the allocation rule. Every step stops on the
+  // first error, because a rewriter that never finishes would hold the next
+  // command forever.
+  task automatic stale_epoch_step(input string step, input bit stream, input bit [2:0] expected);
+    if (errors != 0) return;
+    if (stream) config_op();
+    else run_op(RwOpReset, 0, '0, 1'b0, 1'b0);
+    if (errors == 0) expect_last_epoch(step, expected);
+  endtask
+
+  task automatic stale_epoch_runs();
+    int unsigned saved_reset_percent;
+    saved_reset_percent = reset_percent;
+    reset_percent = 0;
+
+    // active 0: reset 1, CONFIG 2, error sequence 3
+    run_start_with(0, 16'd1, 32'h0000_0010);
+    stale_epoch_step("first run reset", 1'b0, 3'd1);
+    stale_epoch_step("first run CONFIG", 1'b1, 3'd2);
+    stale_epoch_step("first run error sequence", 1'b0, 3'd3);
+
+    // active 1 and pending 2 from the first run: reset 4, CONFIG 5
+    if (errors == 0) run_start_with(1, 16'd2, 32'h0000_1211);
+    stale_epoch_step("second run reset", 1'b0, 3'd4);
+    stale_epoch_step("second run CONFIG", 1'b1, 3'd5);
+
+    // active 6 and pending 7 are skipped after 5: reset 0
+    if (errors == 0) run_start_with(2, 16'd3, 32'h0000_1716);
+    stale_epoch_step("third run reset", 1'b0, 3'd0);
+
+    reset_percent = saved_reset_percent;
   endtask
 
   function automatic void configure();
@@ -515,6 +578,8 @@ module tb_sched_rewrite #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    stale_epoch_runs();
 
     for (int unsigned r = 0; r < runs && errors == 0; r++) begin
       run_start();

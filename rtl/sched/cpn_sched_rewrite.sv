@@ -182,6 +182,7 @@ module cpn_sched_rewrite
   stream_epoch_t [MapEntries-1:0]        skip_q;
   stream_epoch_t                         alloc_q;
   stream_epoch_t                         last_alloc_q;
+  logic                                  allocated_q;
   logic [MapEntries-1:0]                 map_valid_q;
   logic [MapEntries-1:0][EpochW-1:0]     map_key_q;
   stream_epoch_t [MapEntries-1:0]        map_value_q;
@@ -371,6 +372,7 @@ module cpn_sched_rewrite
 
   // epochs
 
+  stream_epoch_t                  start_last;
   stream_epoch_t                  start_next;
   logic [MapEntries-1:0]          start_skip_valid;
   stream_epoch_t [MapEntries-1:0] start_skip;
@@ -382,8 +384,11 @@ module cpn_sched_rewrite
       && !epoch_i[EpochPendingLsb + StreamEpochW];
   assign start_skip[0] = epoch_i[EpochActiveLsb +: StreamEpochW];
   assign start_skip[1] = epoch_i[EpochPendingLsb +: StreamEpochW];
-  assign start_next = skip_past(epoch_i[EpochActiveLsb +: StreamEpochW] + 1'b1, start_skip_valid,
-                                start_skip);
+
+  // A run continues after the last epoch of the run before, whose words can
+  // still be queued in the network behind what EPOCH shows.
+  assign start_last = allocated_q ? last_alloc_q : epoch_i[EpochActiveLsb +: StreamEpochW];
+  assign start_next = skip_past(start_last + 1'b1, start_skip_valid, start_skip);
 
   assign d_alloc = advance && d_valid_q && !d_error && d_q.cls == WordHeader
       && d_q.data[WordW-1:TypeLsb] == PktConfig;
@@ -395,6 +400,7 @@ module cpn_sched_rewrite
       skip_q <= '0;
       alloc_q <= '0;
       last_alloc_q <= '0;
+      allocated_q <= 1'b0;
       map_valid_q <= '0;
       map_key_q <= '0;
       map_value_q <= '0;
@@ -408,6 +414,7 @@ module cpn_sched_rewrite
     end else if (d_alloc) begin
       alloc_q <= skip_past(alloc_q + 1'b1, skip_valid_q, skip_q);
       last_alloc_q <= alloc_q;
+      allocated_q <= 1'b1;
       if (!d_q.gen) begin
         map_valid_q[!map_newest_q] <= 1'b1;
         map_key_q[!map_newest_q] <= d_q.key;
@@ -965,6 +972,7 @@ module cpn_sched_rewrite
   `CPN_ASSERT(IdleEmpty, state_q != StateIdle || (!pipe_busy && !f_valid_q), clk_i, rst_ni)
   `CPN_ASSERT(NoWordOutsideStream, !word_ready_o || state_q == StateStream, clk_i, rst_ni)
   `CPN_ASSERT(GeneratedNeverFails, !(d_valid_q && d_q.gen) || !d_error, clk_i, rst_ni)
+  `CPN_ASSERT(EpochAfterLast, !(d_alloc && allocated_q) || alloc_q != last_alloc_q, clk_i, rst_ni)
   `CPN_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `CPN_ASSERT_KNOWN(WordReadyKnown, word_ready_o, clk_i, rst_ni)
 
