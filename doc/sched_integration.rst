@@ -141,8 +141,10 @@ Checks in every test
 * At every capture request of a tile under check, the tile's 8,192 chain
   flops equal the pattern tool's load for that pattern, and a passing run
   has one capture per pattern of the image.
-* The first five words of every run are the reset sequence, with the epoch
-  that follows the network's ``EPOCH`` value read by the run's first access.
+* The first five words of every run are the reset sequence, with the run's
+  number in its global word and the epoch that follows the last epoch of the
+  run before (for the first run after reset, the network's ``EPOCH`` value
+  read by the run's first access), past the network's epochs of that read.
 * The outgoing stream of every run is framed from its headers. Every header
   has a good check code, every CONFIG packet has the next epoch of the run's
   allocation, every DATA packet names one of the two newest CONFIG epochs,
@@ -236,6 +238,15 @@ two of them with seed 4.
      - NOT RUN at the idle ``POLL`` with the phase reading 2, never PASS.
        Once the acknowledge comes, ``RESTORE_TIMEOUT`` is set, and the next
        run passes.
+   * - ``sched_integ_t6_epoch_c4``
+     - T6
+     - Tile 0's drain acknowledge comes 500 cycles after its request, its
+       program streams a CONFIG and an empty DATA packet with
+       ``RETURN_TIMEOUT`` 200, and tile 1 is requested during that run
+     - ERROR ``RETURN_MISSING`` for tile 0, PASS for tile 1 and no hold-off
+       of it, then both tiles pass. Node 0 releases the header before the
+       second run reads ``EPOCH``, so this case does not reach the epoch
+       collision of T6, which the standalone test ``stale_epoch`` covers
    * - ``sched_integ_abort_c4``
      -
      - ``CTRL.ABORT`` written once 60 words of tile 1's run have left, and

@@ -76,7 +76,9 @@ rewritten images (epochs from the skip set, the two-entry epoch map, record
 node numbers, check codes, the CONFIG CRC, inverted where the stored one
 failed), the filler of an open packet, the outcome of every return wait, and
 the error sequence. The bench counts the run number from reset, and the model
-puts it into the global word of both reset sequences. Its check code is the
+puts it into the global word of both reset sequences. The bench also keeps
+the last epoch that the judged run allocated, cleared at reset, and the model
+starts the next run's epochs after it. Its check code is the
 remainder of the header bits by the check polynomial and its CRC-32 is table
 driven, so neither shares code with the design. The result, error code,
 command index and log value of the run then update the model's registers:
@@ -107,7 +109,6 @@ run that matches one of them exactly:
   ``RETURN_TIMEOUT`` may end either way. The model was written before Return
   checking gave the timer's exact cycle rule and does not follow it yet. It
   predicts both outcomes of up to four such waits in a run.
-* After a failed EPOCH read the error sequence may carry any stream epoch.
 
 The scheduler state follows every register write of the bench, counts ticks
 from the bench's own prescaler estimate and gives the tiles that may be picked
@@ -315,6 +316,12 @@ data (``_a32`` in other names too), ``sched_<test>_c24`` for ``registers``,
      - ten EPOCH values (active and pending valid or not, source bit set or not,
        wrap-around) with an image of three CONFIGs and DATA packets naming
        both map entries, with and without retarget
+   * - ``stale_epoch``
+     - runs that read the ``EPOCH`` value of the run before, or one whose
+       active and pending epochs are the first two epochs of the run before,
+       after a passing run of three CONFIGs and after an error run, take the
+       epoch after the last one allocated, and the first runs after a reset
+       take it from the value read
    * - ``pick_order``
      - every tile requested at once and served round robin from the reset value
        of the last pick, then random request sets under random idle inputs

@@ -423,6 +423,9 @@ package cpn_sched_model_pkg;
     int unsigned timing_forks;
     // answer of the read that ended a POLL, in cycles after the setup cycle of its first read
     longint poll_end_offset = -1;
+    // last epoch that the run allocated
+    bit allocated;
+    logic [2:0] last_epoch;
   endclass
 
   class sched_predictor;
@@ -431,8 +434,11 @@ package cpn_sched_model_pkg;
     sched_flash flash;
     sched_net_plan net;
     abort_point_t abort;
-    logic [31:0] forced_epoch;
     logic [15:0] run_number;
+
+    // last epoch of the runs since reset, set by the bench before each run
+    bit carry_valid;
+    logic [2:0] carry_epoch;
 
     // port timing of the run, when known
     sched_observation obs;
@@ -481,7 +487,7 @@ package cpn_sched_model_pkg;
 
     function void setup_epochs(logic [31:0] value);
       foreach (skip[i]) skip[i] = 1'b0;
-      next_epoch = value[2:0] + 3'd1;
+      next_epoch = carry_valid ? carry_epoch + 3'd1 : value[2:0] + 3'd1;
       if (value[EpochActiveValidBit] && !value[3]) skip[value[2:0]] = 1'b1;
       if (value[EpochPendingValidBit] && !value[11]) skip[value[10:8]] = 1'b1;
       map_valid[0] = 1'b0;
@@ -497,6 +503,8 @@ package cpn_sched_model_pkg;
         epoch = epoch + 3'd1;
       end
       next_epoch = epoch + 3'd1;
+      p.allocated = 1'b1;
+      p.last_epoch = epoch;
       return epoch;
     endfunction
 
@@ -1083,8 +1091,7 @@ package cpn_sched_model_pkg;
     // The whole run. Without an observation the return waits follow the stand-in's faults alone and a POLL
     // that never matches may read any number of times, which serves a prediction made before the run.
     function sched_prediction predict(int unsigned tile, run_config_t cfg, sched_net_plan net,
-                                      abort_point_t abort, logic [31:0] forced_epoch = '0,
-                                      logic [15:0] run_number = 16'd1, sched_observation obs = null,
+                                      abort_point_t abort, logic [15:0] run_number = 16'd1, sched_observation obs = null,
                                       int unsigned timing_choice = 0);
       logic [31:0] value;
       apb_answer_e answer;
@@ -1109,7 +1116,7 @@ package cpn_sched_model_pkg;
       answer = apb(1'b0, cfg.epoch_addr, '0, value);
       if (answer != ApbOkay) begin
         fail(answer == ApbHang ? ErrApbTimeout : ErrApb, RunStartIndex, cfg.epoch_addr);
-        setup_epochs(forced_epoch);
+        setup_epochs('0);
         error_sequence();
         p.packets = pkt_kind.size();
         return p;

@@ -152,6 +152,7 @@
       mismatch("run: the logged result fits none of the runs that the stream allows");
       last_prediction = pending[0];
     end
+    carry_epoch(last_prediction);
     state.finish(last_prediction.result);
     run_unresolved = 1'b0;
   endtask

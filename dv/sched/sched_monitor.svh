@@ -23,6 +23,8 @@
   longint unsigned run_back_cycles[$];
   logic [15:0] run_number = '0;
   int unsigned run_fetches = 0;
+  bit epoch_carried = 1'b0;
+  logic [2:0] epoch_last = '0;
 
   bit busy_q = 1'b0;
   bit in_run = 1'b0;
@@ -438,12 +440,14 @@
   localparam int unsigned MaxTimingForks = 4;
 
   function automatic void predict_timings(run_config_t cfg, abort_point_t point, sched_observation obs,
-                                          ref sched_prediction options[$], input logic [31:0] forced_epoch = '0);
+                                          ref sched_prediction options[$]);
     sched_prediction option;
     int unsigned forks;
     forks = 0;
+    predictor.carry_valid = epoch_carried;
+    predictor.carry_epoch = epoch_last;
     for (int unsigned choice = 0; choice == 0 || choice < (1 << forks); choice++) begin
-      option = predictor.predict(run_tile, cfg, net_at_start.copy(), point, forced_epoch, run_number, obs, choice);
+      option = predictor.predict(run_tile, cfg, net_at_start.copy(), point, run_number, obs, choice);
       options.push_back(option);
       if (option.timing_forks > forks) forks = option.timing_forks > MaxTimingForks ? MaxTimingForks : option.timing_forks;
     end
@@ -468,15 +472,8 @@
     predict_timings(cfg, none, obs, options);
     base = options[0];
 
-    // the epochs are unknown after a failed epoch read
-    if (epoch_failed) begin
-      for (int e = 0; e < 8 && fits.size() == 0; e++) begin
-        options.delete();
-        predict_timings(cfg, none, obs, options, 32'(e));
-        foreach (options[k]) if (words_match(options[k]) && apb_match(options[k].apb, run_apb)) fits.push_back(options[k]);
-      end
-    end else if (!abort_written || (base.has_error && base.prefix_words <= abort_words + AbortWordSlack) ||
-                 run_end_cycle - abort_cycle <= AbortCycleSlack) begin
+    if (epoch_failed || !abort_written || (base.has_error && base.prefix_words <= abort_words + AbortWordSlack) ||
+        run_end_cycle - abort_cycle <= AbortCycleSlack) begin
       foreach (options[k]) if (words_match(options[k]) && apb_match(options[k].apb, run_apb)) fits.push_back(options[k]);
     end
 
@@ -498,6 +495,7 @@
                          run_tile, abort_written ? " (an abort was written)" : ""));
       show_difference(base);
       last_prediction = base;
+      carry_epoch(base);
       state.finish(base.result);
       run_unresolved = 1'b0;
       return;
@@ -518,6 +516,7 @@
     same = 1'b1;
     foreach (fits[k]) if (fits[k].result != fits[0].result) same = 1'b0;
     last_prediction = fits[0];
+    carry_epoch(fits[0]);
     if (same) begin
       state.finish(fits[0].result);
       run_unresolved = 1'b0;
@@ -525,6 +524,12 @@
       pending = fits;
       run_unresolved = 1'b1;
     end
+  endfunction
+
+  function automatic void carry_epoch(sched_prediction prediction);
+    if (!prediction.allocated) return;
+    epoch_carried = 1'b1;
+    epoch_last = prediction.last_epoch;
   endfunction
 
   // words still in the stand-in when busy_o fell
@@ -550,6 +555,7 @@
     busy_q = 1'b0;
     in_run = 1'b0;
     run_number = '0;
+    epoch_carried = 1'b0;
     m_psel_q = 1'b0;
     m_phase = 0;
     tick_counter = 0;

@@ -762,6 +762,65 @@
     end
   endtask
 
+  // a run of the tile whose reset sequence must carry the given epoch
+  task automatic stale_epoch_run(int unsigned tile, logic [31:0] value, logic [2:0] first, result_e result,
+                                 error_e error, string what);
+    sched_prediction prediction;
+    net.regs[EpochReg] = value;
+    run_one(tile, prediction);
+    expect_result(prediction, result, error, what);
+    expect_true($sformatf("%s: reset sequence in epoch %0d, seen header %08h", what, first, run_words[1]),
+                run_words.size() > 1 && run_words[1][31:25] == {TypeConfig, 1'b0, first});
+    clear_after(prediction);
+  endtask
+
+  task automatic test_stale_epoch();
+    sched_image image;
+    sched_image short_image;
+    logic [31:0] records[$];
+    logic [31:0] payload[$];
+    logic [31:0] addr;
+    logic [31:0] short_addr;
+    int unsigned near;
+    int unsigned far;
+    setup_defaults();
+    near = 0;
+    far = NumTiles - 1;
+
+    // two stored configs, so a passing run allocates three epochs
+    image = new();
+    records = {record_for(0)};
+    random_payload(payload, 4);
+    image.sync();
+    image.config_packet(4'h1, records);
+    image.data_packet(4'h1, 2, payload);
+    image.config_packet(4'h4, records);
+    image.data_packet(4'h4, 4, payload);
+    addr = place(image);
+    load_program(near, stream_program(image, addr, 1'b1));
+    load_program(far, stream_program(image, addr, 1'b1));
+
+    // the same value as the run before, then its first two epochs
+    stale_epoch_run(near, 32'h0000_0010, 3'd1, ResultPass, ErrNone, "first run");
+    stale_epoch_run(far, 32'h0000_0010, 3'd4, ResultPass, ErrNone, "value of the run before");
+    stale_epoch_run(near, 32'h0000_1514, 3'd7, ResultPass, ErrNone, "first two epochs of the run before");
+
+    // an error run, whose error sequence advances past the skip set
+    short_image = good_image(far, 4'h1, 2, 4);
+    short_addr = place(short_image);
+    load_program(far, stream_program(short_image, short_addr));
+    net.faults[5] = RetDrop;
+    stale_epoch_run(far, 32'h0000_1514, 3'd2, ResultError, ErrReturnMissing, "error run");
+    net.clear_faults();
+    stale_epoch_run(near, 32'h0000_1312, 3'd7, ResultPass, ErrNone, "after the error run");
+
+    // reset forgets the last epoch
+    start_bench();
+    setup_defaults();
+    stale_epoch_run(near, 32'h0000_0010, 3'd1, ResultPass, ErrNone, "first run after reset");
+    stale_epoch_run(far, 32'h0000_0010, 3'd4, ResultPass, ErrNone, "value of the run before, after reset");
+  endtask
+
   task automatic end_programs();
     sched_program program_words;
     program_words = new();
@@ -1882,6 +1941,7 @@
       "apb_timeout": test_apb_timeout();
       "abort": test_abort();
       "epochs": test_epochs();
+      "stale_epoch": test_stale_epoch();
       "pick_order": test_pick_order();
       "run_now_due": test_run_now_due();
       "hold_stopped": test_hold_stopped();

@@ -343,21 +343,11 @@ module tb_sched_integ
 
   // reset sequence of every run
   bit [31:0] epoch_read;
+  bit [2:0] reset_epoch;
   bit epoch_seen = 1'b0;
   bit [31:0] reset_words[5];
   int unsigned runs_seen = 0;
   bit [15:0] run_number = '0;
-
-  function automatic bit [2:0] next_epoch(bit [31:0] value);
-    bit [2:0] epoch;
-    epoch = value[2:0] + 3'd1;
-    for (int i = 0; i < 2; i++) begin
-      if ((value[4] && !value[3] && epoch == value[2:0]) || (value[12] && !value[11] && epoch == value[10:8])) begin
-        epoch = epoch + 3'd1;
-      end
-    end
-    return epoch;
-  endfunction
 
   function automatic void check_reset_sequence();
     bit [31:0] config_words[$];
@@ -366,7 +356,7 @@ module tb_sched_integ
       check_fail("run streamed before it read the network's EPOCH register");
       return;
     end
-    epoch = {1'b0, next_epoch(epoch_read)};
+    epoch = {1'b0, reset_epoch};
     config_words = '{reset_words[1], reset_words[2]};
     if (reset_words[0] != SyncCode || reset_words[1][31:29] != 3'd1 || reset_words[1][28:25] != epoch ||
         reset_words[1][24:8] != 0 || reset_words[1][7:0] != header_check(reset_words[1]) ||
@@ -415,6 +405,7 @@ module tb_sched_integ
   int unsigned frames_left = 0;
   bit [2:0] allocated;
   bit allocated_any = 1'b0;
+  bit run_config_seen = 1'b0;
   bit [3:0] config_epochs[2];
   string closing[$];
 
@@ -451,6 +442,8 @@ module tb_sched_integ
             check_fail($sformatf("run %0d CONFIG %h with epoch %0d, allocation gives %0d", runs_seen, word,
                                  word[28:25], expected));
           end
+          if (!run_config_seen) reset_epoch = expected;
+          run_config_seen = 1'b1;
           allocated = word[27:25];
           allocated_any = 1'b1;
           config_epochs[1] = config_epochs[0];
@@ -490,12 +483,15 @@ module tb_sched_integ
   always @(posedge clk) begin
     if (rst_n && sched_busy && !busy_q) begin
       frame_state = FrameHeader;
-      allocated_any = 1'b0;
+      run_config_seen = 1'b0;
       config_epochs[0] = 4'hF;
       config_epochs[1] = 4'hF;
       closing.delete();
     end
-    if (!rst_n) frame_state = FrameHeader;
+    if (!rst_n) begin
+      frame_state = FrameHeader;
+      allocated_any = 1'b0;
+    end
     if (rst_n && sched_out_valid && sched_out_ready && epoch_seen) frame_word(sched_out_data);
   end
 

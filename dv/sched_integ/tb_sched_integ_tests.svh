@@ -900,6 +900,86 @@
     for (int t = 0; t < NumCores; t++) tile_running[t] = 1'b0;
   endtask
 
+  // T6: run 1 ends in error while node 0 still holds its DATA header, and run 2 of a healthy tile
+  // follows at once, reading an EPOCH that lags behind the epochs run 1 allocated
+  task automatic test_t6_epoch();
+    bit [31:0] count_before;
+    bit [31:0] data;
+    bit [31:0] result;
+    bit [31:0] log_a;
+    bit [31:0] log_b;
+    bit [31:0] epoch;
+    bit [31:0] image;
+    int unsigned started;
+    localparam int unsigned EmptyProgWord = 32'hF000;
+    localparam int unsigned EmptyImageWord = 32'hF100;
+    int unsigned drain_cycles = 500;
+    void'($value$plusargs("drain=%d", drain_cycles));
+    tile_running[2] = 1'b1;
+    tile_running[3] = 1'b1;
+    check_loads[1] = 1'b1;
+    started = tests_started[1];
+    tile_knobs[0].drain_min = drain_cycles;
+    tile_knobs[0].drain_max = drain_cycles;
+
+    // the compare program over its CONFIG and an empty DATA packet, so the STREAM ends while node 0 holds
+    image = manifest.prog["compare"] / 4;
+    for (int i = 0; i < 18; i++) u_flash.mem[EmptyProgWord + i] = u_flash.mem[image + i];
+    image = u_flash.mem[image + 7] / 4;
+    u_flash.mem[EmptyProgWord + 6] = {u_flash.mem[EmptyProgWord + 6][31:20], 20'd6};
+    u_flash.mem[EmptyProgWord + 7] = 4 * EmptyImageWord;
+    for (int i = 0; i < 5; i++) u_flash.mem[EmptyImageWord + i] = u_flash.mem[image + i];
+    data = {u_flash.mem[image + 5][31:25], 17'd0, 8'h00};
+    u_flash.mem[EmptyImageWord + 5] = {data[31:8], header_check(data)};
+    sched_write(tile_reg(0, cpn_sched_pkg::TileProg), 4 * EmptyProgWord);
+    net_read(NetEpoch, epoch);
+    require(epoch[2:0] == 0 && !epoch[12], $sformatf("network EPOCH %h at the start, epoch 0 expected", epoch));
+    sched_write(cpn_sched_pkg::RegReturnTimeout, 200);
+    sched_write(cpn_sched_pkg::RegCtrl, 32'h8);
+    sched_write(cpn_sched_pkg::RegIrqStatus, 32'hF);
+    sched_read(cpn_sched_pkg::RegRunCount, count_before);
+
+    // run 2 is requested while run 1 is busy, so it starts as soon as run 1 ends
+    sched_write(cpn_sched_pkg::RegRunNow, 32'h1);
+    do sched_read(cpn_sched_pkg::RegStatus, data); while (!data[0]);
+    sched_write(cpn_sched_pkg::RegRunNow, 32'h2);
+    wait_runs(count_before[15:0] + 2);
+    wait_not_busy();
+    $display("%0t: run 2 read EPOCH %h", $realtime, epoch_read);
+    count_expected(cpn_sched_pkg::ResultError);
+    count_expected(cpn_sched_pkg::ResultPass);
+
+    // run 1 ends in error on its STREAM, run 2 passes and its tile is not held off
+    sched_read(tile_reg(0, cpn_sched_pkg::TileResult), result);
+    sched_read(cpn_sched_pkg::RegLogBase, log_a);
+    sched_read(cpn_sched_pkg::RegLogBase + 12'h4, log_b);
+    $display("%0t: tile 0: %s, error %0d, log %h %h", $realtime, result_name(result[2:0]), result[7:4], log_a, log_b);
+    require(result[2:0] == cpn_sched_pkg::ResultError && result[7:4] == cpn_sched_pkg::ErrReturnMissing,
+            $sformatf("run 1: RESULT(0) %h, expected ERROR with RETURN_MISSING", result));
+    require(log_a[4:0] == 0 && log_a[10:8] == cpn_sched_pkg::ResultError &&
+            log_a[15:12] == cpn_sched_pkg::ErrReturnMissing && log_a[27:16] == manifest.at("compare", "stream"),
+            $sformatf("run 1: log entry %h, expected tile 0 with RETURN_MISSING at the stream", log_a));
+    sched_read(tile_reg(1, cpn_sched_pkg::TileResult), result);
+    $display("%0t: tile 1: %s, error %0d", $realtime, result_name(result[2:0]), result[7:4]);
+    require(result[2:0] == cpn_sched_pkg::ResultPass && result[7:4] == cpn_sched_pkg::ErrNone,
+            $sformatf("run 2: RESULT(1) %h, expected PASS on a healthy tile", result));
+    require(tests_started[1] == started + 1, $sformatf("run 2: %0d tests of tile 1", tests_started[1] - started));
+    sched_read(cpn_sched_pkg::RegHold, data);
+    require(data[1:0] == 2'b01, $sformatf("HOLD %h, tile 0 alone held off expected", data));
+    sched_read(cpn_sched_pkg::RegLogCount, data);
+    require(data[18:16] == 1, $sformatf("LOG_COUNT %h, only run 1 logged expected", data));
+    sched_write(cpn_sched_pkg::RegIrqStatus, 32'hF);
+
+    // tile 0 drains at its own pace and passes its next run
+    sched_write(cpn_sched_pkg::RegReturnTimeout, ReturnTimeout);
+    tile_knobs[0].drain_min = 2;
+    tile_knobs[0].drain_max = 12;
+    wait_tile_idle(0, data);
+    clear_hold(0);
+    pass_run(0);
+    pass_run(1);
+  endtask
+
   task automatic run_test();
     power_up();
     configure();
@@ -920,6 +1000,7 @@
       "run_now_pending": test_run_now_pending();
       "reset_mid_run": test_reset_mid_run();
       "apb_timeout": test_apb_timeout();
+      "t6_epoch": test_t6_epoch();
       default: check_fail($sformatf("unknown test %s", test_name));
     endcase
     final_counts();
