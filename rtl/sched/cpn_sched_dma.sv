@@ -171,8 +171,10 @@ module cpn_sched_dma
   assign rest_long = rest_q >= BeatsW'(MaxBurstBeats);
 
   // An abort acts at the registers only, so it stays out of the address
-  // adder. A burst loaded in the abort cycle is issued and discarded.
-  assign load = pend_valid_q && (!ar_valid_q || arready_i) &&
+  // adder. A burst loaded in the abort cycle is issued and discarded. A burst
+  // is loaded only into an empty address register, so arready_i reaches the
+  // register's valid flag alone and not the burst arithmetic.
+  assign load = pend_valid_q && !ar_valid_q &&
                 (outstanding_q != OutstandW'(MaxOutstanding)) &&
                 (free_q >= LevelW'(pend_len_q));
 
