@@ -18,14 +18,10 @@ Targets not met
   ``M036``). The scheduler's 30 rows hold 17 of control logic and 13 of the
   datapath.
 * The scheduler's plan gives about 2,500 to 4,000 lines of RTL and a single
-  layout well under 40,000 cells. The scheduler has 4,573 lines under
-  ``rtl/sched/`` (counted with ``wc -l``), 34,697 cells after synthesis at 16
-  tiles and 39,843 logic cells after layout (``make pnr``), under the limit of
-  40,000 but not well under it.
-* The 30-minute aim of ``.ci/run`` is stated for an 8-core machine. The run
-  was timed on a shared 8-core machine loaded by other work and pinned to
-  two of its cores, not on a free 8-core one, so the 8-core figure itself is
-  not measured.
+  layout well under 40,000 cells. The scheduler has 4,644 lines under
+  ``rtl/sched/`` (counted with ``wc -l``) and 34,860 cells after synthesis at
+  16 tiles (``make pnr``), under the limit of 40,000 but not well under it.
+  After layout it has 40,223 logic cells.
 
 Every other figure of the requirements is met in the last runs.
 
@@ -128,6 +124,21 @@ Other weaknesses
   layout retired by a launch that fails the content check. That case is
   checked by the top-level test ``epoch_launch_loss`` and the node test
   ``launch_loss`` only.
+* The 2-core network is 39,920 cells after synthesis (``make pnr``), 80
+  under the 40,000-cell limit of one layout, so a small addition to the RTL
+  will push it over, and the layout would then have to move to 1 core or to
+  units.
+* After ``presetn_i`` a served APB transfer waits until the sixth ``pclk_i``
+  edge, because a request cut by a reset shorter than a ``clk_i`` cycle may
+  still reach the bus side. RTL simulation cannot show the sampling window,
+  so the field check of the APB testbench saw no change of the request fields
+  on the design before or after that wait was added at ``pclk_i`` of 20 ns,
+  and the wait rests on counting edges.
+* The lint waivers of ``SYNCASYNCNET`` are scoped to the four reset
+  synchronizers, ``presetn_i`` and the scheduler's reset, but Verilator
+  reports every clocked read of a synchronized reset under the synchronizer's
+  stage vector, so a later clocked read of one of these four resets would be
+  hidden by its waiver.
 * The layout, its timing at the slow and fast corners and its equivalence
   check cover the top at 2 cores only, the largest size under the 40,000-cell
   limit. The 16 and 24-core tops are timed by synthesis alone, before
@@ -215,12 +226,10 @@ Other weaknesses
   looked at, since the 16-core bench was not built for that work, and no
   16-core row has been added for them. The 2-core copies reach every
   reachable point (Top-level verification, Missed points).
-* Seven branch points and two line points of the 2-core and unit benches
+* Five branch points and one line point of the 2-core and unit benches
   cannot be reached by a test: two launched-word waits at 2 cores, the
-  framing state's ``default`` item, the two arms of the ``DropStale`` select
-  and the answer rewrite under ``!DropStale`` of the cross-domain responder,
-  the node-0 verdict arm in the node copies of index 1 and 17, and the tile
-  controller's request limit. Each reason is in Top-level verification,
+  framing state's ``default`` item, the node-0 verdict arm in the node copies
+  of index 1 and 17, and the tile controller's request limit. Each reason is in Top-level verification,
   Missed points. The ``default`` item carries no exclusion pragma yet, so it
   counts in the figures.
 * In the TAP testbench the busy tasks run behind request servers, whose
@@ -257,9 +266,47 @@ Field test scheduler
   but not by the standalone test ``sched_hold_stopped_c4``.
 * The standalone bench accepts some slack where the reference model cannot
   know the exact cycle: an abort may act up to 12 stream words after its
-  write, the ``POLL`` limit is checked within two cycles, and a pick within a
-  few cycles of a tick, an idle change or a register write may go to any
-  tile the model allows at either side of it.
+  write, a pick within a few cycles of a tick, an idle change or a register
+  write may go to any tile the model allows at either side of it, and a
+  return wait whose next word comes within 4 cycles of ``RETURN_TIMEOUT`` may
+  end either way. The model does not yet follow the timer's cycle rule and
+  the abort bound of 7 words that the interface now gives (Return checking,
+  Errors).
+* A run's returned words are counted from its marker. Words of an earlier run
+  are taken for the marker when that run started 65,535 runs before or before
+  a reset of the scheduler, or when one of its DATA payloads holds the three
+  marker words in a row (Return checking). No test reaches the run number's
+  wrap from 65,535 to 1 (it was seen in a scratch run only), the stand-in
+  network empties its queue at a reset, so no word from before a reset
+  returns after it, and no committed test sends a marker whose CONFIG header
+  has a bad check code. In the random test with late words, runs give up only
+  in the reset sequence's wait.
+* When a run's first marker did not return, the error sequence's wait can
+  never see equal counts and always waits for the timer.
+* The interface leaves open whether an abort written while a mismatching
+  ``CHECK`` read is answered, or while a return wait ends in a return error,
+  ends the run with ``ABORT`` or with its own result (the meeting-point row
+  for an abort and the run's own end in the same cycle can be read either
+  way), and whether a ``POLL`` read already in its access phase is finished
+  before an abort takes effect. The standalone bench accepts either outcome.
+* No lower bound is given for ``RETURN_TIMEOUT`` against the time the network
+  can hold a joining tile's applying header (its drain and isolation
+  timeouts). Below it, a run queued behind a slow join ends with a return
+  error although its tile is healthy.
+* When the run's ``EPOCH`` read fails, its error sequence takes the next
+  epoch with an empty skip set, which can equal the network's active or
+  pending epoch, so that CONFIG can be taken as a loss of the stream source.
+* A bus-domain reset of the network in the middle of an image makes its
+  ingress search for SYNC, and a payload word equal to the SYNC code can end
+  that search inside a packet.
+* A random flip of the flash image tool that landed in bits 31:16 of a stored
+  CONFIG global word would now end the run with ``FORMAT`` at that word, while
+  the image's manifest would expect ``FLASH_DATA`` at the CRC word. None of the
+  present flips lands there.
+* The scheduler's slack after synthesis at 16 tiles is +64.2 ps at the slow
+  corner and +36 ps by the layout estimate (``make pnr-sched``), met but
+  close. Synthesis merges load selects into the read DMA's burst arithmetic,
+  so small changes elsewhere move that path by about 100 ps.
 * Counter saturation at ``0xFFFF`` is not reached by any test, and clears of
   ``HOLD``, ``OVERDUE`` and ``STATUS.STOPPED`` in the same cycle as the event
   that sets them are not swept.

@@ -160,15 +160,15 @@ shared 8-core machine, with the layout on 4 cores, ``make pnr-net`` took
    * - cells after synthesis
      - under 40,000
      - 39,920
-     - 34,825
+     - 34,860
    * - cells after layout (logic, without fill, decap and tap cells)
      - none set
      - 48,517
-     - 39,700
+     - 40,223
    * - signal nets, unrouted nets
      - every net routed
      - 49,303 nets, 0 unrouted
-     - 40,045 nets, 0 unrouted
+     - 40,569 nets, 0 unrouted
    * - router DRC violations
      - none
      - 0
@@ -176,11 +176,11 @@ shared 8-core machine, with the layout on 4 cores, ``make pnr-net`` took
    * - worst setup slack, WC and BC
      - not negative
      - +750.9 ps and +1,363.5 ps
-     - +625.9 ps and +1,384.3 ps
+     - +655.9 ps and +1,373.1 ps
    * - worst hold slack, WC and BC
      - not negative
      - +59.9 ps and +24.2 ps
-     - +64.0 ps and +29.0 ps
+     - +39.9 ps and +24.1 ps
    * - ports with a timed path at their minimum and maximum delay
      - every port but the clocks
      - 1,190 of 1,190, and 12 untimed on purpose

@@ -52,7 +52,7 @@ The field test scheduler, `cpn_sched_top`, is a companion block of its own. It r
 - Test programs of six commands (`STREAM`, `WRITE`, `CHECK`, `POLL`, `WAIT`, `END`) with tile-relative register addresses, and a verdict per check (FAIL or NOT RUN), so one program serves every identical tile.
 - Every run starts and every run that ends in error ends with a SYNC word, a CONFIG packet with no records and an empty DATA packet, so whatever the network held before, the tile joins with a fresh layout.
 - A rewriter that checks every stored check code and CRC as the words pass, gives each CONFIG a fresh epoch after the network's active and pending ones, maps DATA epochs, retargets record node numbers or rejects a record for another tile, never passes a bad stored CRC as a good one, and completes a packet cut by an error with zero words and inverted CRCs.
-- A read DMA with INCR bursts of up to 16 beats, four bursts outstanding, 32 or 64-bit data, no burst across 4 KB and RREADY always high, and a return checker that frames the network's egress stream and counts the packets that come back.
+- A read DMA with INCR bursts of up to 16 beats, four bursts outstanding, 32 or 64-bit data, no burst across 4 KB and RREADY always high, and a return checker that frames the network's egress stream and counts the packets that come back, from the run's own marker on (a run number in the reset sequence), so late words of an earlier run are not counted.
 - Per-tile results (PASS, FAIL, NOT RUN, ERROR) with an error code, six counters, a log of the first four entries with a count, an interrupt for failures, tests that could not run, errors and overdue tiles, and a hold-off of a tile whose run ended in error.
 - Between 1 and 24 tiles (`NumTiles`), 16 by default. Registers in `sw/cpn_sched_regs.h`.
 
@@ -64,18 +64,18 @@ The file list of the network is `rtl/cpn.f`, and its top module is `cpn_top`. Th
 
 `make test` is the test command. It builds each testbench once, runs every row of `dv/tests/regress.tsv` in parallel and ends with a line of the form `N passed, N failed`. A test that fails for a reason written in the known-issues list is reported apart and not counted as failed. `REGRESS_ARGS="--only top_smoke_c2 --jobs 2"` narrows a run.
 
-CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets and the scheduler's flash images, and then runs the steps below for both blocks. The regression builds every Verilator bench once, with coverage, and the payload-share and coverage steps reuse those builds and the regression's passed runs. On six cores or more, lint runs beside elaboration, the tests beside the proofs and the mutants, and the payload-share runs beside coverage. On fewer cores every step runs alone. Every test, proof and mutant row counts once, as do lint, elaboration and coverage, and the run ends with the combined `N passed, N failed`. The times below are from runs on a clean clone with an empty home folder, on a shared 8-core machine, one pinned to six cores (`taskset -c 2-7`) and one to two cores (`taskset -c 0,1`). The six-core run is of the present tree. The two-core run is of an earlier tree, before the test columns of the new mutant rows were set and the scheduler's units joined the mutant run, so its mutant step ran the network's rows only and failed on six rows that are now killed or listed. It ran while other work loaded the machine, which shows most in its lint step. Its other steps passed.
+CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets and the scheduler's flash images, and then runs the steps below for both blocks. The regression builds every Verilator bench once, with coverage, and the payload-share and coverage steps reuse those builds and the regression's passed runs. On six cores or more, lint runs beside elaboration, the tests beside the proofs and the mutants, and the payload-share runs beside coverage. On fewer cores every step runs alone. Every test, proof and mutant row counts once, as do lint, elaboration and coverage, and the run ends with the combined `N passed, N failed`. The times below are from runs on a clean clone with an empty home folder on an 8-core machine. The eight-core run is of the present tree, with no other heavy work on the machine. The two-core run, pinned to two cores (`taskset -c 0,1`) while other work used the rest, is of an earlier tree, before the last epoch and read DMA changes, which added six test rows and two proofs (one of them about 250 s).
 
-| Step | Make target | What it does | Time, 2 cores | Time, 6 cores | Result |
+| Step | Make target | What it does | Time, 2 cores | Time, 8 cores | Result |
 | --- | --- | --- | --- | --- | --- |
-| Lint | `make lint` | Verilator `-Wall` and slang on the network at 2, 16 and 24 cores and on the scheduler at 4, 16 and 24 tiles, with the waivers of `rtl/lint/waivers.vlt` | 455 s | 44 s | passed |
-| Elaboration | `make elab` | The elaboration check of synthesis at the same sizes, which refuses latches, combinational loops, and undriven or multiply driven nets | 12 s | 1 s | passed |
-| Tests | `make test` | The regression list: the network's top level at 2, 16 and 24 cores, its node, sequencer, APB and TAP benches, the scheduler's standalone bench at 4, 16 and 24 tiles, its DMA, return checker and rewriter benches, the integration bench with the network at 4 tiles, Verilator runs, formal harnesses in simulation, pattern tool, flash image and register header checks | 1,519 s | 822 s | 456 passed, 0 failed, none listed |
-| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test, or proved equivalent when listed in `dv/mutants/equivalent.tsv` | 131 s | 297 s | 61 killed, `M071` proved equivalent, `M029` and `M036` waived, six open rows listed (see the known issues) |
-| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 347 s | 541 s | 35 of 35 proofs |
-| Payload share | `make payload-share` | The two 200-pattern payload-share runs of the network at 16 tiles, in Verilator, with the shares printed | 158 s | 158 s | 2 passed, 0 failed |
-| Coverage | `make coverage` | Verilator line and branch coverage of the network's RTL and of the scheduler's, and the cover points of both test plans. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | 185 s | 126 s | network 97.1 % of lines, 93.5 % of branches, 60 of 60 cover points; scheduler 97.8 %, 96.3 %, 40 of 40 |
-| Whole run | `.ci/run` | All of the above | 3,478 s | 1,114 s | 566 passed, 0 failed (six cores) |
+| Lint | `make lint` | Verilator `-Wall` and slang on the network at 2, 16 and 24 cores and on the scheduler at 4, 16 and 24 tiles, with the waivers of `rtl/lint/waivers.vlt` | 37 s | 47 s | passed |
+| Elaboration | `make elab` | The elaboration check of synthesis at the same sizes, which refuses latches, combinational loops, and undriven or multiply driven nets | 1 s | 2 s | passed |
+| Tests | `make test` | The regression list: the network's top level at 2, 16 and 24 cores, its node, sequencer, APB and TAP benches, the scheduler's standalone bench at 4, 16 and 24 tiles, its DMA, return checker and rewriter benches, the integration bench with the network at 4 tiles, Verilator runs, formal harnesses in simulation, pattern tool, flash image and register header checks | 1,402 s | 740 s | 498 passed, 0 failed, none listed |
+| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test, or proved equivalent when listed in `dv/mutants/equivalent.tsv` | 155 s | 195 s | 61 killed, `M071` proved equivalent, `M029` and `M036` waived, six open rows listed (see the known issues) |
+| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 404 s | 640 s | 37 of 37 proofs |
+| Payload share | `make payload-share` | The two 200-pattern payload-share runs of the network at 16 tiles, in Verilator, with the shares printed | 169 s | 151 s | 2 passed, 0 failed |
+| Coverage | `make coverage` | Verilator line and branch coverage of the network's RTL and of the scheduler's, and the cover points of both test plans. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | 191 s | 107 s | network 97.2 % of lines, 93.5 % of branches, 60 of 60 cover points; scheduler 97.7 %, 96.1 %, 43 of 43 |
+| Whole run | `.ci/run` | All of the above | 2,491 s | 1,031 s | 610 passed, 0 failed (eight cores), 602 passed, 0 failed (two cores, earlier tree) |
 
 These targets run outside CI:
 
@@ -113,22 +113,22 @@ Every figure of the requirements is listed below with the make target that measu
 | Stale-epoch packets | dropped and flagged, never shifted | dropped and flagged as the model expects | `make test` (`stale_config`, `stale_config_16`) |
 | Corner cases of the requirements | one test each | each passes | `make test` (`width_change_excluded`, `split_fields`, `reset_bus_capture` with both sweeps, `stale_config`, `xheavy_compare`) |
 | Resets | each alone, in mid-traffic, and an access in the first cycle after each | pass, with bus and tile-control resets in every tile-control step | `make test`, `make coverage` |
-| RTL size | 6,000 to 10,000 lines | 8,692 lines under `rtl/` outside `rtl/sched/`, counted with `wc -l` because no target counts lines | none |
+| RTL size | 6,000 to 10,000 lines | 8,706 lines under `rtl/` outside `rtl/sched/`, counted with `wc -l` because no target counts lines | none |
 | Lint | Verilator `-Wall` and slang clean on each build, every waiver with a reason | clean at 2, 16 and 24 cores | `make lint` |
 | Elaboration | no unintended latch, loop, undriven or multiply driven net | clean at 2, 16 and 24 cores | `make elab` |
-| Line coverage of the RTL | at least 90 % | 97.1 % | `make coverage` |
+| Line coverage of the RTL | at least 90 % | 97.2 % | `make coverage` |
 | Branch coverage of the RTL | at least 90 % | 93.5 % | `make coverage` |
 | Cover points of the test plan | every one hit | 60 of 60 | `make coverage` |
 | Formal proofs | every proof passes, a bounded one with its depth | 23 of 23 tasks: 13 full, 4 bounded (depths 15, 17, 32 and 72), 6 cover | `make formal` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 40 rows of the network after a later draw of 10: 36 killed, none proved equivalent, 2 waived (`M029`, `M036`), 2 open and listed (`M033`, `M041`). Not met | `make mutants` |
 | Mutant lines in control logic | half | 20 control and 20 datapath rows of the network by the draw script's classes, counted in the table, not by a target | none |
 | Protocol models | each within 5 minutes, no error | epoch model 93 s and tile-control model under 1 s, no error, each of the 26 faulty variants caught | `make model` |
-| CI run | about 30 minutes | 1,114 s pinned to 6 cores, and 3,478 s pinned to 2 cores (earlier tree), of a shared 8-core machine | `.ci/run` |
-| Synthesis at 16 cores, ASAP7 slow corner, 400 MHz | no negative slack | 281,715 cells, worst setup slack +124.6 ps, reset to output +194.1 ps, +34 ps by the layout estimate | `make synth` |
-| Synthesis at 24 cores, same corner and clock | no negative slack | 410,994 cells, worst setup slack +163.0 ps, reset to output +219.3 ps, +108 ps by the layout estimate | `make synth` |
-| Cells in one layout | at most 40,000 | 39,763 after synthesis at 2 cores (48,500 logic cells after layout) | `make pnr` |
-| Routing of the 2-core layout | every net routed, no router DRC violation | 49,286 nets, 0 unrouted, 0 violations | `make pnr` |
-| Slack of the 2-core layout at 400 MHz, slow (WC) and fast (BC) corner | no negative setup or hold slack | setup +715.4 and +1,444.2 ps, hold +56.3 and +24.9 ps | `make pnr` |
+| CI run | about 30 minutes | 1,031 s on 8 cores, and 2,491 s pinned to 2 cores (earlier tree) | `.ci/run` |
+| Synthesis at 16 cores, ASAP7 slow corner, `clk_i` and `pclk_i` at 400 MHz, `tck_i` at 100 MHz | no negative slack | 281,410 cells, worst setup slack +159.0 ps, reset to output +258.4 ps, +46 ps by the layout estimate | `make synth` |
+| Synthesis at 24 cores, same corner and clocks | no negative slack | 413,039 cells, worst setup slack +78.0 ps, reset to output +152.7 ps, +8 ps by the layout estimate | `make synth` |
+| Cells in one layout | at most 40,000 | 39,920 after synthesis at 2 cores (48,517 logic cells after layout) | `make pnr` |
+| Routing of the 2-core layout | every net routed, no router DRC violation | 49,303 nets, 0 unrouted, 0 violations | `make pnr` |
+| Slack of the 2-core layout, `clk_i` and `pclk_i` at 400 MHz, `tck_i` at 100 MHz, slow (WC) and fast (BC) corner | no negative setup or hold slack | setup +750.9 and +1,363.5 ps, hold +59.9 and +24.2 ps | `make pnr` |
 | Port delays | a minimum and a maximum on every port | set on every port but the clocks in `syn/cpn_top.sdc`; 1,190 ports start or end a timed path at both delays, and 12 are untimed on purpose (see the Layout section) | `make pnr` |
 | Routed 2-core netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized 2-core netlist, one top-level test (`pattern_sets`) | passes | passes, 646 egress words and 457 shifts checked | `make gls` |
@@ -148,14 +148,14 @@ These were not run: layout at 16 and 24 cores, tests at 24 cores other than the 
 | Outgoing stream, network accesses, results, log and interrupt | as the reference model predicts | every word, access and register compared with the model in every standalone test | `make test` (`sched_*`) |
 | Review findings T1 to T5 | a test each | each passes | `make test` (`sched_integ_t1_header_c4`, `sched_integ_t1_boundary_c4`, `sched_integ_no_drain_c4`, `sched_integ_t3_reset_ack_c4`, `sched_t4_c4`, `sched_t5_c4`) |
 | Integration with the network at 4 tiles | idle tiles tested while the others run and see no scan enable, drain, isolation or OCC activity | passes, checked cycle by cycle | `make test` (`sched_integ_*`) |
-| Line and branch coverage of `rtl/sched/` | at least 90 % | 97.8 % of lines, 96.3 % of branches | `make coverage` |
-| Cover points of the scheduler's test plan | every one hit | 40 of 40 | `make coverage` |
-| Formal proofs | every proof passes, a bounded one with its depth | 12 of 12 tasks of the scheduler: 5 full (DMA burst rules at 32 and 64 bits, pick at 2, 3 and 4 tiles), 4 bounded (DMA word order at depths 13 and 12, rewriter at depths 12 and 15), 3 cover | `make formal` |
+| Line and branch coverage of `rtl/sched/` | at least 90 % | 97.7 % of lines, 96.1 % of branches | `make coverage` |
+| Cover points of the scheduler's test plan | every one hit | 43 of 43 | `make coverage` |
+| Formal proofs | every proof passes, a bounded one with its depth | 14 of 14 tasks of the scheduler: 5 full (DMA burst rules at 32 and 64 bits, pick at 2, 3 and 4 tiles), 5 bounded (DMA word order at depths 13 and 12, rewriter at depths 12 and 15, rewriter epochs over two runs at depth 21), 4 cover | `make formal` |
 | Mutants | 30 one-line faults, half in control logic, each killed or proved equivalent, at most two waived in the whole table | 30 rows, 17 of control logic: 25 killed, 1 proved equivalent (`M071`), 4 open and listed (`M047`, `M054`, `M059`, `M067`, reset values that no output shows, whose proofs did not finish). Not met | `make mutants` |
-| Synthesis at 16 tiles, ASAP7 slow corner, 400 MHz | no negative slack | 34,697 cells, worst setup slack +178.9 ps, +167 ps by the layout estimate | `make synth` |
-| Cells in one layout | at most 40,000 | 34,697 after synthesis at 16 tiles (39,843 logic cells after layout) | `make pnr` |
-| Routing of the 16-tile layout | every net routed, no router DRC violation | 40,189 nets, 0 unrouted, 0 violations | `make pnr` |
-| Slack of the 16-tile layout at 400 MHz, slow (WC) and fast (BC) corner | no negative setup or hold slack | setup +762.8 and +1,418.1 ps, hold +49.4 and +23.1 ps | `make pnr` |
+| Synthesis at 16 tiles, ASAP7 slow corner, 400 MHz | no negative slack | 34,860 cells, worst setup slack +64.2 ps, +36 ps by the layout estimate | `make pnr-sched` (its synthesis step) |
+| Cells in one layout | at most 40,000 | 34,860 after synthesis at 16 tiles (40,223 logic cells after layout) | `make pnr` |
+| Routing of the 16-tile layout | every net routed, no router DRC violation | 40,569 nets, 0 unrouted, 0 violations | `make pnr` |
+| Slack of the 16-tile layout at 400 MHz, slow (WC) and fast (BC) corner | no negative setup or hold slack | setup +655.9 and +1,373.1 ps, hold +39.9 and +24.1 ps | `make pnr` |
 | Port delays | a minimum and a maximum on every port | set on every port but the clock in `syn/cpn_sched_top.sdc`; 340 ports start or end a timed path at both delays, and 29 are untimed on purpose (the idle inputs and the reset, which enter synchronizers, and the AXI fields that are constants at 64-bit data) | `make pnr` |
 | Routed 16-tile netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized 16-tile netlist, one standalone test (`smoke`) | passes | passes | `make pnr` (its gate-level step) |
