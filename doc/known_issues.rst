@@ -128,6 +128,10 @@ Other weaknesses
   under the 40,000-cell limit of one layout, so a small addition to the RTL
   will push it over, and the layout would then have to move to 1 core or to
   units.
+* Of the top-level rejoin tests, the directed rows and ``rejoin_random`` with
+  seed 2 fail on the design before the permit mask, but the random rows with
+  seeds 1, 3 and 4 do not reach that fault, because too few of their rounds
+  land in its window.
 * After ``presetn_i`` a served APB transfer waits until the sixth ``pclk_i``
   edge, because a request cut by a reset shorter than a ``clk_i`` cycle may
   still reach the bus side. RTL simulation cannot show the sampling window,
