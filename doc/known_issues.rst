@@ -11,8 +11,8 @@ No test of the regression list fails at present.
 Targets not met
 ---------------
 
-* Six rows of the mutant table are open: ``M033`` and ``M041`` of the
-  network, and ``M047``, ``M054``, ``M059`` and ``M067`` of the scheduler
+* Five rows of the mutant table are open: ``M033`` of the network, and
+  ``M047``, ``M054``, ``M059`` and ``M067`` of the scheduler
   (see Mutants). The requirements ask for every row killed or proved
   equivalent, with at most two waived. Two rows are waived (``M029`` and
   ``M036``). The scheduler's 30 rows hold 17 of control logic and 13 of the
@@ -65,13 +65,6 @@ reviewed by hand. These rows survive their tests:
   read. No test can see it. A proof at the configuration check alone cannot
   hold, because its beat input is free there, and an EQY run over the whole
   ingress was stopped unfinished.
-* ``M041`` (no test yet): the constant term of the tile controller's request
-  limit is subtracted instead of added, so a test request's own wait ends 40
-  cycles before the limit ``L`` of the Tile control section. No test measures
-  when a waiting request is refused. A test must keep a handshake wait from
-  timing out (an acknowledge that toggles on its own, with another one high
-  so the request cannot go on to Drain) while a test request waits, and check
-  that the refusal comes ``L`` cycles after the wait began and not earlier.
 * ``M047`` (no proof yet): the reset value of the scheduler's per-tile flag
   that marks an overdue interval as reported becomes one. The flag is cleared
   in the first cycle after reset, because the tile's ENABLE is then either low
@@ -234,7 +227,8 @@ Other weaknesses
   cannot be reached by a test: two launched-word waits at 2 cores, the
   framing state's ``default`` item, the node-0 verdict arm in the node copies
   of index 1 and 17, and the tile controller's request limit. Each reason is in Top-level verification,
-  Missed points. The ``default`` item carries no exclusion pragma yet, so it
+  Missed points. The request limit is reached by the tile controller's unit
+  tests, whose bench is not among the coverage runs. The ``default`` item carries no exclusion pragma yet, so it
   counts in the figures.
 * In the TAP testbench the busy tasks run behind request servers, whose
   processes Verilator wakes through a wait on class members. Verilator

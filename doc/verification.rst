@@ -931,6 +931,49 @@ it has them.
 
 Each runs in the simulator, and each but ``seq_random_s2`` and
 ``seq_random_s3`` also in Verilator, with the prefix ``vl_``.
+
+Tile controller unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A test request reaches its own limit ``L`` only when the acknowledges keep
+every handshake busy without letting a wait time out, which the tile models of
+the top-level bench never do. These tests drive ``cpn_tile_ctl`` alone from
+``dv/tile/tb_tile_ctl.sv`` (filelist ``dv/tile/tile_ctl.f``, top
+``tb_tile_ctl``). The bench reads the outputs and drives the inputs at the
+falling edge, and it toggles two acknowledges out of step, each high for less
+than its timeout, or holds the OCC acknowledge high with an OCC timeout above
+``L``. Every expected cycle is counted from the first cycle of the request's
+wait, with ``L`` computed as in Tile control, Timeouts and errors.
+
+.. list-table:: Tile controller tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``tile_ctl_limit``
+     - a request in Idle behind toggling or held acknowledges, at eight
+       settings from ``L`` = 30 (every timeout 2 cycles, settle 0) through
+       the reset values to the largest register values (``L`` = 2,621,435).
+       The refused event must come in wait cycle ``L + 1`` and ``refuse_o``
+       rise in cycle ``L + 2`` and stay high until the request falls, with
+       neither earlier, no grant, no tile request and no other event.
+     - the request's own limit, and a wait that keeps the ``L`` of the cycle
+       before it began when the settings change in that cycle or in the first
+       cycle of the wait
+   * - ``tile_ctl_limit_drain``
+     - every synchronized acknowledge falls first in wait cycle ``L - 1``,
+       ``L`` or ``L + 1``, at two settings
+     - Drain in the cycle of the limit wins, with grant and restore after
+       it, and a refusal one cycle later holds the request out of Drain
+   * - ``tile_ctl_limit_reset``
+     - a request already up when the tile-control reset ends, with toggling
+       acknowledges and other settings in reset and after the first cycle
+     - the wait starting in the second cycle after the reset with the ``L``
+       of the first
+
+Each runs in the simulator and in Verilator, with the prefix ``vl_``.
+
 Probe tests
 ~~~~~~~~~~~
 
@@ -1651,8 +1694,8 @@ nothing, and the row stays open.
      - killed, wrong read data in a bus reset
    * - ``M041``
      - tile
-     - ``top_join_slow_drain_c2``
-     - survived, open (see Known issues)
+     - ``tile_ctl_limit``
+     - killed, refused event 40 cycles before ``L``
    * - ``M042``
      - regs_s
      - ``sched_registers_c4``
