@@ -11,12 +11,9 @@ No test of the regression list fails at present.
 Targets not met
 ---------------
 
-* Five rows of the mutant table are open: ``M033`` of the network, and
-  ``M047``, ``M054``, ``M059`` and ``M067`` of the scheduler
-  (see Mutants). The requirements ask for every row killed or proved
-  equivalent, with at most two waived. Two rows are waived (``M029`` and
-  ``M036``). The scheduler's 30 rows hold 17 of control logic and 13 of the
-  datapath.
+* The scheduler's 30 mutant rows hold 17 of control logic and 13 of the
+  datapath, where the requirements ask for half in control logic (see
+  Mutants).
 * The scheduler's plan gives about 2,500 to 4,000 lines of RTL and a single
   layout well under 40,000 cells. The scheduler has 4,644 lines under
   ``rtl/sched/`` (counted with ``wc -l``) and 34,860 cells after synthesis at
@@ -38,66 +35,83 @@ The mutant table holds deliberate test bugs, each applied to a copy of the
 RTL. It holds 70 rows, 37 of control logic and 33 of the datapath as the draw
 script classes them. The network's first 30 rows held 20 of control logic,
 because the script takes the larger half of each unit's share from control
-logic. Ten datapath rows were then drawn for the network, since the table only
-gains rows, so its 40 rows are half in control logic. The scheduler's 30 rows
-were drawn with the same default split for each of its seven units, which
-gives 17 rows of control logic and 13 of the datapath. The class is the
-script's reading of a line's names and operators, and no line's class was
-reviewed by hand. These rows survive their tests:
+logic. Ten datapath rows were then drawn for the network, so its 40 rows are
+half in control logic. The scheduler's 30 rows were drawn with the same
+default split for each of its seven units, which gives 17 rows of control
+logic and 13 of the datapath. The class is the script's reading of a line's
+names and operators, and no line's class was reviewed by hand. A row leaves
+the table only when the logic under its line leaves the design, which has
+happened once (``M019``, see Verification, Mutants), and no row's fault has
+been rewritten or redrawn.
 
-* ``M029`` (waived): the reset value of the staged append flag becomes one.
-  The flag is loaded by every LAUNCH write in the same edge that starts the
-  launch, and the launch unit reads it only during a launch, so its reset
-  value is never seen. An EQY run at the staging registers alone fails at
-  ``append_o``, where the reset value is visible, and no proof over the
-  registers and the launch unit together has been made.
-* ``M033`` (no proof yet): the reset value of the field extractor's
-  mask-reload flag becomes one. The flag is loaded at every layout switch, and
-  before the first switch the only word the node can send is an end marker,
-  whose mask-reload bit the sequencer does not read. An EQY run over the
-  extractor, at a wrapper that hides that bit of an end marker
-  (``dv/mutants/equiv/cpn_node_extract_word.sv``), did not end within its
-  limit.
+These rows survive their tests. All but ``M036`` and ``M059`` are proved
+equivalent by EQY instead (``make mutants``, see Verification, Mutants), and
+those two are waived, one in each block. Each proof holds for the unit or
+pair of units it names, and rests on the rule given for it.
+
+* ``M029``: the reset value of the staged append flag becomes one. The proof
+  covers the staging registers and the launch unit, connected as in
+  ``cpn_top`` (``dv/mutants/equiv/cpn_reg_stage_launch.sv``). The launch unit
+  reads the flag only in its CRC state, which it reaches only after a
+  ``LAUNCH`` write has loaded the flag, and the flag reaches no register read.
+  The register access and ingress inputs are free.
+* ``M033``: the reset value of the field extractor's mask-reload flag becomes
+  one. The flag is loaded with the mode at every layout switch, and until the
+  first switch the only word the extractor can offer is an end marker. The
+  wrapper ``dv/mutants/equiv/cpn_node_extract_word.sv`` shows mask reload only
+  on a valid word that is not an end marker. That rule is taken from the
+  sequencer's RTL, which acts on the bit only for a shift word it takes, and
+  from the decompressor's, which reads the ring clear only with a ring step.
+  The Core slice section does not state it for an end marker.
 * ``M036`` (waived): the reset value of the configuration check's flag that
-  marks the next CONFIG word as the global word becomes one. Every CONFIG
-  header sets the flag, and the framer leaves reset searching for SYNC and
-  passes no CONFIG word before such a header, so the reset value is never
-  read. No test can see it. A proof at the configuration check alone cannot
-  hold, because its beat input is free there, and an EQY run over the whole
-  ingress was stopped unfinished.
-* ``M047`` (no proof yet): the reset value of the scheduler's per-tile flag
-  that marks an overdue interval as reported becomes one. The flag is cleared
-  in the first cycle after reset, because the tile's ENABLE is then either low
-  or rising, and no overdue event can be raised in that cycle for the same
-  reason. An EQY run over ``cpn_sched_pick`` did not end within its limit, at
-  16 tiles or at 2.
-* ``M054`` (no proof yet): the reset value of the command unit's flag that the
-  read DMA has taken the stream request becomes one. The flag is written in
-  every cycle and read only in the stream issue state, which cannot be reached
-  in the first cycle after reset. An EQY run over ``cpn_sched_cmd`` did not
-  end within its limit.
-* ``M059`` (no proof yet): the reset value of the read DMA's odd-word flag
-  becomes one. While no request is in progress the flag is loaded from the
-  request port in every cycle, and it is read only when a word moves, which
-  needs a request. An EQY run over ``cpn_sched_dma`` did not end within its
-  limit.
-* ``M067`` (no proof yet): the reset value of the return checker's delayed
-  idle flag becomes zero. It follows the idle flag from the first cycle after
-  reset and is read only in an armed wait, which begins two cycles after a
-  wait request at the earliest. An EQY run over ``cpn_sched_return`` did not
-  end within its limit.
-* ``M071`` (proved equivalent): the APB master's response register takes the
-  timeout response in every cycle with neither an answer nor an expiry,
-  instead of holding. An expiry never follows an answer directly, so the
-  response at an expiry is the timeout response either way, and the command
-  unit reads the response only with its valid. EQY proves the unit equivalent
-  at a wrapper that shows the response only with its valid
-  (``dv/mutants/equiv/cpn_sched_apb_answer.sv``, PDR, one partition).
+  marks the next CONFIG word as the global word becomes one. The flag is read
+  only with a CONFIG word, and both sources of such words, the framer and the
+  launch unit, send a CONFIG header first, which sets it. The ingress alone
+  cannot be proved, because its insertion port is free there and can offer a
+  CONFIG word right after reset. EQY over the ingress and the launch unit,
+  connected as in ``cpn_top`` (``dv/mutants/equiv/cpn_ingress_launch.sv``),
+  with every other register checked, did not end within 1,800 s at
+  ``NumCores`` = 1 or 2 (PDR), nor within 13 minutes with a wrapper that also
+  shows the flag once it has been written, when it was stopped.
+* ``M047``: the reset value of the scheduler's per-tile flag that marks an
+  overdue interval as reported becomes one. The flag is cleared in the first
+  cycle after reset, because the tile's ENABLE is then either low or rising.
+* ``M054``: the reset value of the command unit's flag that the read DMA has
+  taken the stream request becomes one. The flag is written in every cycle
+  and read only in the stream issue state.
+* ``M059`` (waived): the reset value of the read DMA's odd-word flag becomes
+  one. While no request is in progress the flag is loaded from the request
+  port in every cycle, and it is read only when a word moves, which needs a
+  request. EQY proved the row equivalent in one ``make mutants`` run, at the
+  wrapper ``dv/mutants/equiv/cpn_sched_dma_settled.sv`` that also shows the
+  flag from the first edge after reset (k-induction with Bitwuzla, depth 3,
+  engine ``smtbmc bitwuzla``). The proof took 1,369 s on a shared machine,
+  too close to the runner's limit of 1,800 s for CI, so the row is waived and
+  runs against its test.
+* ``M067``: the reset value of the return checker's delayed idle flag becomes
+  zero. It follows the idle flag from the first cycle after reset and is read
+  only in an armed wait.
+* ``M071``: the APB master's response register takes the timeout response in
+  every cycle with neither an answer nor an expiry, instead of holding. EQY
+  proves the unit equivalent at a wrapper that shows the response only with
+  its valid (``dv/mutants/equiv/cpn_sched_apb_answer.sv``), because the
+  command unit reads it only then.
 
-The EQY runs of ``M033``, ``M047``, ``M054``, ``M059`` and ``M067`` each used
-PDR on the whole unit as one partition and were stopped at 1,800 s on a
-loaded machine. These rows are not listed in ``dv/mutants/equivalent.tsv``,
-so they run against their tests, survive, and count as listed here.
+Every proof but that of ``M071`` leaves out the mutated flag and checks
+every other register of the unit or pair in every cycle, with the flag's
+effect on them. The proofs of ``M047``, ``M054`` and ``M067`` are made over
+the whole unit at its default parameters. That of ``M047`` uses a wrapper
+that also shows the flags from the first edge after reset
+(``dv/mutants/equiv/cpn_sched_pick_settled.sv``), which gives the proof the
+fact it rests on.
+
+A proof holds for the parameters of its row only. The by-hand proof of the
+read DMA is made with its 64-bit AXI port, and with a 32-bit port the DMA
+never reads the odd-word flag.
+The units are read with ``SYNTHESIS`` defined, so their assertions are not
+part of a proof. EQY steps every register on each cycle, so a fault that
+moved a register to another clock would not be seen. Every unit of the table
+has one clock.
 
 Other weaknesses
 ----------------

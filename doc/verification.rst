@@ -1500,7 +1500,9 @@ the quiesce timeout never marked as reported. Each test failed on its fault.
        through every wait, and the tile models answer each request once or,
        by a knob, hold an acknowledge high or never raise it. The refusal
        within ``L`` is proved by ``cpn_tile_ctl_answer`` with timeouts of
-       2 cycles (Formal proofs).
+       2 cycles (Formal proofs). The tile controller's unit tests reach it
+       (Tile controller unit tests), but their bench is not among the
+       coverage runs.
 
 Mutants
 -------
@@ -1514,18 +1516,43 @@ unchanged design. A row is killed only when its test prints a FAIL line,
 including the cycle watchdog's, or an assertion fails. A build error, a crash
 or the wall-clock limit of the test list is no kill.
 ``MUTANT_ARGS="--only M006"`` runs one row (ids separated by commas run
-several). Each row names the shortest test that was seen to kill it, a unit
-bench test where one does, otherwise a 2-core top-level test or a 4-tile test
-of the scheduler.
+several). Each killed row names a test that was seen to kill it on its copy.
+A row proved equivalent keeps the test it survived, which the run does not
+start.
 
 A row listed in ``dv/mutants/equivalent.tsv`` is not run against its test.
 EQY compares instead the unit of the row in ``rtl/`` with the one in the copy,
 with only the ports matched and all of them in one partition, so the unit is
-compared as one sequential circuit from reset with the engine the file names.
-Where the unit's consumer reads a port only with its valid, the file names a
-wrapper from ``dv/mutants/equiv/`` that shows the port only in those cycles.
-A proof that fails, ends undecided or passes its limit of 1,800 s decides
-nothing, and the row stays open.
+compared as one sequential circuit from power-up, with its reset as an input,
+and with the engine and depth the file names. Every register powers up
+unknown in the unchanged unit and with any value in the copy, and the copy
+must match the unchanged unit wherever the latter is known. Where the row
+names late registers, every other register of the unit is made a port of
+both units before the comparison. Those registers must then agree in every cycle as well,
+which gives the proof engine the invariant that the two units hold the same
+state but for the late registers, and only the late registers may differ for
+ever. A proof that fails, ends undecided or passes its limit of 1,800 s
+decides nothing, and the row stays open.
+
+Where the unit's consumer ignores a port in some cycles, the row names a
+wrapper from ``dv/mutants/equiv/`` that hides the port in exactly those
+cycles, or one that joins the unit to its consumer as the design does, and
+the wrapper says which rule it rests on. A row with late registers also
+names a control, a killed row whose fault lies in the proof's files. The
+runner applies the control's fault to its own copy and runs the same check on
+it, with PDR where the row uses PDR and otherwise with k-induction to depth
+10, and PDR or the base case must find a counterexample, or the equivalence
+counts for nothing. This shows that the exposed registers, the wrapper and
+the set-up can see a real fault.
+
+A row listed in ``dv/mutants/waived.tsv`` that survives its test counts as
+waived, with the reason given there, and the run fails when a block (the
+network, or the scheduler under ``rtl/sched/``) has more than two waived rows.
+Any other survivor fails the run unless the known-issues list names it. A row
+whose line can no longer be found, an undecided proof and a build error fail
+it too. The run ends with the counts in one line, ``K killed, P proved
+equivalent, W waived, L listed open, F failed``, and ``.ci/run`` adds every
+row but the failed ones to its passed count.
 
 .. list-table:: Mutant results, ``make mutants``, the simulator
    :header-rows: 1
@@ -1645,8 +1672,8 @@ nothing, and the row stays open.
      - killed, wrong ``LAUNCH_STATUS`` reset value
    * - ``M029``
      - launch
-     - ``top_launch_race_c2``
-     - survived, waived (see Known issues)
+     - EQY at ``cpn_reg_stage_launch``
+     - proved equivalent (see Known issues)
    * - ``M030``
      - tap
      - ``tap_registers``
@@ -1662,8 +1689,8 @@ nothing, and the row stays open.
      - killed, an event pulse the model does not expect
    * - ``M033``
      - node
-     - ``node_random``
-     - survived, open (see Known issues)
+     - EQY at ``cpn_node_extract_word``
+     - proved equivalent (see Known issues)
    * - ``M034``
      - core
      - ``top_lbist_signature_c2``
@@ -1718,8 +1745,8 @@ nothing, and the row stays open.
      - killed, wrong ``STATUS`` after an APB timeout
    * - ``M047``
      - pick
-     - ``sched_overdue_c4``
-     - survived, open (see Known issues)
+     - EQY at ``cpn_sched_pick_settled``
+     - proved equivalent (see Known issues)
    * - ``M048``
      - pick
      - ``sched_overdue_c4``
@@ -1746,8 +1773,8 @@ nothing, and the row stays open.
      - killed, wrong ``RESULT`` after an APB timeout
    * - ``M054``
      - cmd
-     - ``sched_smoke_c4``
-     - survived, open (see Known issues)
+     - EQY at ``cpn_sched_cmd``
+     - proved equivalent (see Known issues)
    * - ``M055``
      - cmd
      - ``sched_return_errors_c4``
@@ -1767,7 +1794,7 @@ nothing, and the row stays open.
    * - ``M059``
      - dma
      - ``sched_dma_random_w64``
-     - survived, open (see Known issues)
+     - survived, waived (see Known issues)
    * - ``M060``
      - rewrite
      - ``sched_rewrite_basic``
@@ -1798,8 +1825,8 @@ nothing, and the row stays open.
      - killed, wrong word of the reset sequence
    * - ``M067``
      - return
-     - ``sched_return_outcomes``
-     - survived, open (see Known issues)
+     - EQY at ``cpn_sched_return``
+     - proved equivalent (see Known issues)
    * - ``M068``
      - return
      - ``sched_return_outcomes``
@@ -1818,13 +1845,20 @@ nothing, and the row stays open.
      - proved equivalent (see Known issues)
 
 Every kill above is a FAIL line of the test, of the bench's own checks or of
-an assertion of the RTL. Five
-rows name a shorter test than the one first chosen: ``M006`` and ``M009``
-(``top_smoke_c2``), ``M023`` (``top_tile_ctl_reset_lbist_capture_c2``, which
-kills it where ``top_lbist_signature_c2`` did not), ``M024``
-(``top_lbist_mixed_c2``) and ``M027`` and ``M028`` (``top_launch_basic_c2``).
-Each was run on its mutant copy, ``M024`` from a scratch copy of the table
-and the others with ``--only``.
+an assertion of the RTL. Besides the renames of the regression's tests, the
+test column was changed after the draw in these rows, and the fault, file and
+line text of no row has changed. Five rows name a shorter test that also
+kills them: ``M006`` and ``M009`` (``top_smoke_c2``), ``M024``
+(``top_lbist_mixed_c2``) and ``M027`` and ``M028``
+(``top_launch_basic_c2``). Eleven name another test than the one first
+chosen. For ``M014`` (``seq_credit``), ``M017``, ``M018`` and ``M023`` (the
+tile-control reset tests), ``M034`` (``top_lbist_signature_c2``), ``M040``
+(``apb_bus_reset_access_p2900``) and ``M041`` (``tile_ctl_limit``) the first
+test did not kill the row. For ``M021``, ``M039``, ``M042`` and ``M048`` the
+record gives no reason beyond naming the test that kills it. Each was run on
+its mutant copy with ``--only`` or from a scratch copy of the table. Rows ``M011``, ``M012``,
+``M013`` and ``M015`` are also killed by the sequencer testbench (Sequencer
+unit tests) but keep their top-level test.
 
 ``M014`` survives every top-level test, because the node holds back shift
 words at the sequencer's own limit. It is killed by ``seq_credit`` of the
@@ -1836,15 +1870,13 @@ bench's count check is taken out of a scratch copy.
 Row ``M019`` has left the table because its line is gone. It inverted the
 update of the register arbiter's flag for a TAP request passed over on a tie.
 That flag and its APB twin never decided a choice, because the port just
-taken is busy in the next cycle, so both were removed from the arbiter.
-``M031`` was then drawn for the same unit by ``dv/mutants/draw.py`` and run
-with ``--only``.
-
-No equivalence proof was made for ``M029``. An EQY run at its own unit
-(``cpn_reg_stage``, PDR on every partition) cannot hold, because the unit
-shows the reset value at ``append_o``. The launch unit that reads the flag
-only in a launch lies in another branch of the hierarchy, so the smallest
-unit that could show equivalence is ``cpn_top``, which was not attempted.
+taken is busy in the next cycle, so both were removed from the arbiter. The
+row had survived its test and been proved equivalent by EQY before. It does
+not come back as an extra row, because the arbiter no longer records which
+request waited: the tie is decided by ``take_tap = tap_ok & ~apb_ok`` alone,
+and a fault there would be a new fault, not that of ``M019``. ``M031`` was
+then drawn for the same unit by ``dv/mutants/draw.py`` and run with
+``--only``. No other row has left the table, and none has been redrawn.
 
 Rows ``M032`` to ``M071`` were drawn by ``dv/mutants/draw.py`` after the first
 30 rows had been run. Ten are datapath rows of the network, drawn with
@@ -1853,12 +1885,18 @@ They are spread over the network's units by each unit's share of the first 30
 rows (node 2, core 2, ingress 2, launch 1, lbist 1, regs 1, tile 1, by largest
 remainder), each unit over the files of its earlier rows. The other 30 are
 rows of the scheduler, spread over its seven units by the lines of each unit's
-file at the draw (3,904 lines in all: ``regs_s`` 4, ``pick`` 3, ``cmd`` 7,
+file at the draw (3,941 lines in all by ``wc -l``: ``regs_s`` 4, ``pick`` 3,
+``cmd`` 7,
 ``dma`` 4, ``rewrite`` 7, ``return`` 4 and ``apb`` 1), with the script's
 default split, which takes the larger half of each unit's share from control
 logic. The draw skips every line that an earlier row stands on, also after
 later edits have moved it. Each new row was run with ``--only`` and, where its
 first test did not kill it, against the other tests of its unit that should.
+The script run again on the committed files of that draw gives the same rows
+for every unit but ``cmd``. For ``cmd`` it gives other lines, so ``M049`` to
+``M055`` were drawn from a version of ``cpn_sched_cmd.sv`` that was never
+committed, and ``M050`` carries a fault that the script would not pick for
+its line now.
 
 ``M060``, ``M061`` and ``M062`` fall on lines that feed the rewriter's own
 checks, so those checks kill them. ``M057`` lies in the branch of the read DMA
@@ -1875,17 +1913,27 @@ bit of the first frame, and one after an AXI SLVERR on an image beat, both
 while the rewriter completes the packet with filler. The run must end with
 the rewriter's error, since the result is the first error of the run.
 
-``M071`` is proved equivalent by EQY, as given in Known issues. The rows
-``M033``, ``M047``, ``M054``, ``M059`` and ``M067`` change a reset value that
-no output shows, as argued in Known issues, but their EQY runs (PDR on the
-whole unit as one partition) did not end within 1,800 s on a loaded machine,
-so they run against their tests and stay open. ``M036`` is waived.
+Six rows change a value that no output shows and are proved equivalent by
+EQY instead, as given in Known issues: ``M029`` and ``M033`` of the network
+and ``M047``, ``M054``, ``M067`` and ``M071`` of the scheduler. For
+``M033``, ``M047``, ``M054`` and ``M067``, EQY had compared the whole unit
+through its ports alone before, and those runs did not end within 1,800 s.
+With every register but the mutated one made a port, each proof ends in
+minutes. ``M029`` was waived before and ``M033``,
+``M047``, ``M054`` and ``M067`` were open. ``M047`` is proved at a wrapper
+that also shows the mutated flags from the first edge after reset, when both
+units hold the same value. ``M036`` and ``M059`` are waived. The proof of
+``M036`` needs the launch unit, because the ingress alone lets a CONFIG word
+arrive on the insertion port right after reset, which only ``cpn_launch``
+drives in the design, and always after a header, and over the two units EQY
+did not end within 1,800 s. ``M059`` was proved the same way as ``M047``, in
+1,369 s, which is too long for CI.
 
-Of the 70 rows, 61 are killed by their tests, ``M071`` is proved equivalent,
-``M029`` and ``M036`` are waived, and ``M033``, ``M041``, ``M047``, ``M054``,
-``M059`` and ``M067`` are open. Two whole ``make mutants`` runs with
-``MUTANT_ARGS="--jobs 4"`` took 153 s and 83 s, the proof of ``M071``
-included, on the shared 8-core machine while other jobs ran.
+Of the 70 rows, 62 are killed by their tests, six are proved equivalent,
+``M036`` and ``M059`` are waived, and none is open. In one whole ``make
+mutants`` run with ``MUTANT_ARGS="--jobs 4"``, beside other proofs on the
+shared 8-core machine, the proofs took 10 s (``M071``) to 361 s (``M029``)
+and the controls 15 s to 375 s.
 
 Model assumptions
 -----------------

@@ -4,7 +4,8 @@
 A mutant is killed only by a failing test: a FAIL line, an assertion or the
 testbench's cycle watchdog. A build error or a wall-clock time-out is no kill.
 A row listed in equivalent.tsv is instead proved equivalent to the unchanged
-unit with EQY, and a proof that fails or ends undecided decides nothing.
+unit with EQY, and a proof that fails or ends undecided decides nothing. A row
+listed in waived.tsv that survives counts as waived, at most two for each block.
 """
 import argparse
 import difflib
@@ -24,21 +25,26 @@ ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ("id", "unit", "file", "line", "old", "new", "class", "test")
 VERDICT = {"fail": "killed", "assertion": "killed", "pass": "survived"}
 EQUIVALENT = Path(__file__).resolve().parent / "equivalent.tsv"
+WAIVED = Path(__file__).resolve().parent / "waived.tsv"
+WAIVER_LIMIT = 2
 PROOF_LIMIT = 1800
-# Only the ports are matched and every port lies in one partition, so the unit
-# is compared as one sequential circuit from its reset, with no cut at a
-# register or at an output that the unit also reads.
+CONTROL_DEPTH = 10
+# Only the ports are matched and every port lies in one partition, so the
+# unit is compared as one sequential circuit from its reset, with no cut at a
+# register or at an output that the unit also reads. With late registers
+# named, every other register becomes a port of both units first, so that its
+# equality is checked in every cycle and helps the proof along.
 PROOF = """[gold]
 read_slang -D SYNTHESIS -I {gold}/rtl/include {params}{gold_files} --top {top}
 prep -flatten -top {top}
 memory_map
-rename -hide w:* i:* o:* %u %d
+{expose}rename -hide w:* i:* o:* %u %d
 
 [gate]
 read_slang -D SYNTHESIS -I {gate}/rtl/include {params}{gate_files} --top {top}
 prep -flatten -top {top}
 memory_map
-rename -hide w:* i:* o:* %u %d
+{expose}rename -hide w:* i:* o:* %u %d
 
 [partition *]
 merge *
@@ -89,10 +95,10 @@ def moved_line(mutant, lines):
     return unique
 
 
-def make_copy(mutant):
+def make_copy(mutant, folder=None):
     """Copies rtl/ and dv/ to <build>/mutants/<id>/ and applies the fault there."""
     # the copies sit in the run's own build folder, so two runs never share one
-    copy = ROOT / BUILD / "mutants" / mutant["id"]
+    copy = ROOT / BUILD / "mutants" / (folder or mutant["id"])
     shutil.rmtree(copy, ignore_errors=True)
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
     for folder in ("rtl", "dv", "formal"):
@@ -124,21 +130,64 @@ def test_row(tests, name):
 
 def read_proofs(path):
     """Rows proved equivalent: id, top module of the unit, proof engine, depth,
-    parameters (name=value, or -) and files."""
+    parameters (name=value, or -), late registers (or -), control row (or -)
+    and files."""
     proofs = {}
     if Path(path).is_file():
         for line in Path(path).read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, top, engine, depth, params, files = line.split("\t")
-                params = [] if params.strip() == "-" else params.split()
-                proofs[ident] = {"top": top, "engine": engine, "depth": depth, "params": params,
-                                 "files": files.split()}
+            if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 8:
+                sys.exit(f"{path}: cannot read row: {line}")
+            ident, top, engine, depth, params, late, control, files = fields
+            proofs[ident] = {"top": top, "engine": engine, "depth": depth,
+                             "params": [] if params.strip() == "-" else params.split(),
+                             "late": [] if late == "-" else late.split(","),
+                             "control": None if control == "-" else control,
+                             "files": files.split()}
     return proofs
 
 
-def prove(mutant, proof):
-    """Runs EQY between the unit in rtl/ and in the mutant's copy."""
-    copy, problem = make_copy(mutant)
+def read_waivers(path):
+    """Waived rows: id and the reason."""
+    waivers = {}
+    if Path(path).is_file():
+        for line in Path(path).read_text().splitlines():
+            if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
+                ident, reason = line.split("\t", 1)
+                waivers[ident] = reason
+    return waivers
+
+
+def block(mutant):
+    return "scheduler" if mutant["file"].startswith("rtl/sched/") else "network"
+
+
+def run_proof(command, work, passed, failed):
+    try:
+        proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, start_new_session=True)
+    except FileNotFoundError:
+        return "no proof tool, no proof", ""
+    try:
+        out, _ = proc.communicate(timeout=PROOF_LIMIT)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        return "proof time-out, no proof", ""
+    (work / "proof.log").write_text(out)
+    log = f"log {os.path.relpath(work / 'proof.log', ROOT)}"
+    if proc.returncode == 0 and passed(out):
+        return "equivalent", log
+    if failed(out):
+        return "counterexample", log
+    return "not proved, no kill", log
+
+
+def prove(mutant, proof, folder=None):
+    """Proves the unit in rtl/ and in the mutant's copy equivalent."""
+    copy, problem = make_copy(mutant, folder)
     if problem:
         return problem, ""
     work = copy / "equiv"
@@ -147,30 +196,33 @@ def prove(mutant, proof):
     config.write_text(PROOF.format(gold=ROOT, gate=copy, top=proof["top"], depth=proof["depth"],
                                    engine=proof["engine"],
                                    params="".join(f"-G {p} " for p in proof["params"]),
+                                   expose="expose -dff w:*" + "".join(f" w:{r} %d" for r in proof["late"]) + "\n"
+                                   if proof["late"] else "",
                                    gold_files=" ".join(str(ROOT / f) for f in proof["files"]),
                                    gate_files=" ".join(str(copy / f) for f in proof["files"])))
-    try:
-        proc = subprocess.Popen(["eqy", "-f", "-d", str(work / "run"), str(config)], cwd=work,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                start_new_session=True)
-    except FileNotFoundError:
-        return "no equivalence checker, no proof", ""
-    try:
-        out, _ = proc.communicate(timeout=PROOF_LIMIT)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
-        return "proof time-out, no proof", ""
-    (work / "eqy.log").write_text(out)
-    if proc.returncode == 0 and "Successfully proved designs equivalent" in out:
-        return "equivalent", f"log {os.path.relpath(work / 'eqy.log', ROOT)}"
-    return "not proved, no kill", f"log {os.path.relpath(work / 'eqy.log', ROOT)}"
+    return run_proof(["eqy", "-f", "-d", str(work / "run"), str(config)], work,
+                     lambda out: "Successfully proved designs equivalent" in out,
+                     lambda out: "partitions not equivalent" in out)
 
 
-def run_mutant(mutant, tests, proofs):
+def run_mutant(mutant, tests, proofs, table):
     """Returns the verdict and what the test printed when it failed."""
     if mutant["id"] in proofs:
-        return prove(mutant, proofs[mutant["id"]])
+        proof = proofs[mutant["id"]]
+        verdict, seen = prove(mutant, proof)
+        # the same proof must find the fault of a killed row in the unit, or it proves nothing
+        if verdict == "equivalent" and proof["control"]:
+            if proof["control"] not in table:
+                return "no such control row, no proof", seen
+            control = table[proof["control"]]
+            # PDR for a PDR row, else a base case from power-up to the control depth
+            check = dict(proof) if proof["engine"] == "abc pdr" else \
+                dict(proof, engine="smtbmc yices", depth=CONTROL_DEPTH)
+            checked, control_seen = prove(control, check, f"{mutant['id']}-control-{control['id']}")
+            if checked != "counterexample":
+                return f"control {control['id']} not refuted ({checked}), no proof", control_seen
+            seen += f"; control {control['id']} refuted, {control_seen}"
+        return verdict, seen
     if mutant["test"] not in tests:
         return "no such test in the test list", ""
     copy, problem = make_copy(mutant)
@@ -190,6 +242,7 @@ def main():
     parser.add_argument("--units", help="file listing the units whose mutants run")
     parser.add_argument("--known", default=str(ROOT / "doc/known_issues.rst"))
     parser.add_argument("--equivalent", default=str(EQUIVALENT))
+    parser.add_argument("--waived", default=str(WAIVED))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--only", help="run only these rows, ids separated by commas")
     args = parser.parse_args()
@@ -201,16 +254,17 @@ def main():
         units = [w for line in Path(args.units).read_text().splitlines() for w in line.split("#")[0].split()]
         if not units:
             print(f"no unit is listed in {args.units}, so no mutant ran")
-            print("0 killed, 0 survived")
-            return 0
-    mutants = [m for m in read_table(args.table) if units is None or m["unit"] in units]
+            print("0 killed, 0 proved equivalent, 0 waived, 0 listed open, 1 failed")
+            return 1
+    table = {m["id"]: m for m in read_table(args.table)}
+    mutants = [m for m in table.values() if units is None or m["unit"] in units]
     missing = sorted(set(units or []) - {m["unit"] for m in mutants})
     if args.only:
         wanted = [i.strip() for i in args.only.split(",") if i.strip()]
         unknown = sorted(set(wanted) - {m["id"] for m in mutants})
         if unknown:
             print(f"no such row among the units that run: {' '.join(unknown)}")
-            print("0 killed, 1 survived")
+            print("0 killed, 0 proved equivalent, 0 waived, 0 listed open, 1 failed")
             return 1
         mutants = [m for m in mutants if m["id"] in wanted]
         missing = []
@@ -229,7 +283,7 @@ def main():
     with ThreadPoolExecutor(args.jobs) as pool:
         outcomes = list(pool.map(lambda m: ("test fails unchanged", "")
                                  if m["test"] in broken and m["id"] not in proofs
-                                 else run_mutant(m, tests, proofs), mutants))
+                                 else run_mutant(m, tests, proofs, table), mutants))
     verdicts = [verdict for verdict, _ in outcomes]
 
     print(f"{'id':6}{'unit':10}{'class':10}{'place':40}{'test':38}result")
@@ -238,28 +292,38 @@ def main():
         print(f"{mutant['id']:6}{mutant['unit']:10}{mutant['class']:10}{place:40}{mutant['test']:38}{verdict}")
         if seen:
             print(f"      {seen}")
-    # A survivor named in the known-issues list waits there for its test and
-    # does not fail the run, and a row whose line is gone leaves the table. A
-    # row proved equivalent is listed there too, with its proof.
+    # A survivor in the waiver list counts as waived, at most two rows of each
+    # block's whole table. A survivor named in the known-issues list waits
+    # there for its test or proof and does not fail the run. Any other
+    # survivor, a row whose line is gone and an undecided row fail it.
+    waivers = read_waivers(args.waived)
     known = set(re.findall(r"``(M\d+)``", Path(args.known).read_text()))
-    accepted = 0
+    failed = len(missing)
+    for name in ("network", "scheduler"):
+        rows = [i for i in waivers if i in table and block(table[i]) == name]
+        if len(rows) > WAIVER_LIMIT:
+            print(f"too many waivers for the {name}: {' '.join(rows)}, at most {WAIVER_LIMIT}")
+            failed += 1
+    for ident in sorted(set(waivers) - set(table)):
+        print(f"waiver for a row that is not in the table: {ident}")
+        failed += 1
+    counts = {"killed": 0, "proved equivalent": 0, "waived": 0, "listed open": 0}
     for mutant, verdict in zip(mutants, verdicts):
-        if verdict == "survived" and mutant["id"] in known:
+        if verdict == "killed":
+            counts["killed"] += 1
+        elif verdict == "equivalent":
+            counts["proved equivalent"] += 1
+        elif verdict == "survived" and mutant["id"] in waivers:
+            print(f"waived       {mutant['id']}: {waivers[mutant['id']]}")
+            counts["waived"] += 1
+        elif verdict == "survived" and mutant["id"] in known:
             print(f"known issue  {mutant['id']} survived, listed in {os.path.relpath(args.known, ROOT)}")
-            accepted += 1
-        elif verdict == "equivalent" and mutant["id"] in known:
-            print(f"known issue  {mutant['id']} proved equivalent, listed in {os.path.relpath(args.known, ROOT)}")
-            accepted += 1
-        elif verdict == "line gone":
-            print(f"line gone    {mutant['id']}: its row leaves the table")
-            accepted += 1
-    killed = verdicts.count("killed")
-    # a row proved equivalent survives its test by proof, so it counts as a survivor
-    survived = verdicts.count("survived") + verdicts.count("equivalent")
-    print(f"proved equivalent: {verdicts.count('equivalent')} of the survivors")
-    print(f"undecided: {len(verdicts) - killed - survived}")
-    print(f"{killed} killed, {survived} survived")
-    return 0 if killed + accepted == len(verdicts) and not missing else 1
+            counts["listed open"] += 1
+        else:
+            print(f"open         {mutant['id']}: {verdict}")
+            failed += 1
+    print(", ".join(f"{number} {name}" for name, number in counts.items()) + f", {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":

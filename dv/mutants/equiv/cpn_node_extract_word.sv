@@ -1,7 +1,8 @@
-// The sequencer reads a core word only while word_valid_o is high, and it
-// never reads mask_reload of an end marker, so the word is compared in those
-// cycles and without that field of a marker. The valid and the word leave as
-// one port, so the equivalence check does not cut the circuit at the valid.
+// The sequencer acts on mask_reload only for a shift word it takes, so the
+// field is shown only while word_valid_o is high and last is low. Its RTL
+// gates every use of the field with the handshake. The field also reaches
+// ring_clear_o in other cycles, but the decompressor reads the clear only
+// with a ring step, which needs a taken word.
 module cpn_node_extract_word
   import cpn_pkg::*;
   import cpn_node_pkg::*;
@@ -20,7 +21,8 @@ module cpn_node_extract_word
     output logic         entry_valid_o,
     input  logic         entry_ready_i,
 
-    output logic [$bits(core_word_t):0] word_o,
+    output core_word_t word_o,
+    output logic       word_valid_o,
     input  logic       word_ready_i,
     input  logic       word_credit_i,
 
@@ -29,8 +31,6 @@ module cpn_node_extract_word
 );
 
   core_word_t word;
-  core_word_t seen;
-  logic       word_valid;
 
   cpn_node_extract u_extract (
       .clk_i        (clk_i),
@@ -45,7 +45,7 @@ module cpn_node_extract_word
       .entry_valid_o(entry_valid_o),
       .entry_ready_i(entry_ready_i),
       .word_o       (word),
-      .word_valid_o (word_valid),
+      .word_valid_o (word_valid_o),
       .word_ready_i (word_ready_i),
       .word_credit_i(word_credit_i),
       .busy_o       (busy_o),
@@ -53,13 +53,8 @@ module cpn_node_extract_word
   );
 
   always_comb begin
-    seen = '0;
-    if (word_valid) begin
-      seen = word;
-      seen.mask_reload = word.mask_reload && !word.last;
-    end
+    word_o = word;
+    word_o.mask_reload = word.mask_reload && word_valid_o && !word.last;
   end
-
-  assign word_o = {word_valid, seen};
 
 endmodule

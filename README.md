@@ -71,7 +71,7 @@ CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets
 | Lint | `make lint` | Verilator `-Wall` and slang on the network at 2, 16 and 24 cores and on the scheduler at 4, 16 and 24 tiles, with the waivers of `rtl/lint/waivers.vlt` | 37 s | 47 s | passed |
 | Elaboration | `make elab` | The elaboration check of synthesis at the same sizes, which refuses latches, combinational loops, and undriven or multiply driven nets | 1 s | 2 s | passed |
 | Tests | `make test` | The regression list: the network's top level at 2, 16 and 24 cores, its node, sequencer, APB and TAP benches, the scheduler's standalone bench at 4, 16 and 24 tiles, its DMA, return checker and rewriter benches, the integration bench with the network at 4 tiles, Verilator runs, formal harnesses in simulation, pattern tool, flash image and register header checks | 1,402 s | 740 s | 498 passed, 0 failed, none listed |
-| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test, or proved equivalent when listed in `dv/mutants/equivalent.tsv` | 155 s | 195 s | 61 killed, `M071` proved equivalent, `M029` and `M036` waived, six open rows listed (see the known issues) |
+| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test, or proved equivalent when listed in `dv/mutants/equivalent.tsv` | not yet timed | not yet timed | 62 killed, 6 proved equivalent, `M036` and `M059` waived, none open |
 | Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 404 s | 640 s | 37 of 37 proofs |
 | Payload share | `make payload-share` | The two 200-pattern payload-share runs of the network at 16 tiles, in Verilator, with the shares printed | 169 s | 151 s | 2 passed, 0 failed |
 | Coverage | `make coverage` | Verilator line and branch coverage of the network's RTL and of the scheduler's, and the cover points of both test plans. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | 191 s | 107 s | network 97.2 % of lines, 93.5 % of branches, 60 of 60 cover points; scheduler 97.7 %, 96.1 %, 43 of 43 |
@@ -120,7 +120,7 @@ Every figure of the requirements is listed below with the make target that measu
 | Branch coverage of the RTL | at least 90 % | 93.5 % | `make coverage` |
 | Cover points of the test plan | every one hit | 60 of 60 | `make coverage` |
 | Formal proofs | every proof passes, a bounded one with its depth | 23 of 23 tasks: 13 full, 4 bounded (depths 15, 17, 32 and 72), 6 cover | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 40 rows of the network after a later draw of 10: 36 killed, none proved equivalent, 2 waived (`M029`, `M036`), 2 open and listed (`M033`, `M041`). Not met | `make mutants` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 40 rows of the network after a later draw of 10: 37 killed, 2 proved equivalent by EQY (`M029`, `M033`), 1 waived (`M036`), none open | `make mutants` |
 | Mutant lines in control logic | half | 20 control and 20 datapath rows of the network by the draw script's classes, counted in the table, not by a target | none |
 | Protocol models | each within 5 minutes, no error | epoch model 93 s and tile-control model under 1 s, no error, each of the 26 faulty variants caught | `make model` |
 | CI run | about 30 minutes | 1,031 s on 8 cores, and 2,491 s pinned to 2 cores (earlier tree) | `.ci/run` |
@@ -151,7 +151,7 @@ These were not run: layout at 16 and 24 cores, tests at 24 cores other than the 
 | Line and branch coverage of `rtl/sched/` | at least 90 % | 97.7 % of lines, 96.1 % of branches | `make coverage` |
 | Cover points of the scheduler's test plan | every one hit | 43 of 43 | `make coverage` |
 | Formal proofs | every proof passes, a bounded one with its depth | 14 of 14 tasks of the scheduler: 5 full (DMA burst rules at 32 and 64 bits, pick at 2, 3 and 4 tiles), 5 bounded (DMA word order at depths 13 and 12, rewriter at depths 12 and 15, rewriter epochs over two runs at depth 21), 4 cover | `make formal` |
-| Mutants | 30 one-line faults, half in control logic, each killed or proved equivalent, at most two waived in the whole table | 30 rows, 17 of control logic: 25 killed, 1 proved equivalent (`M071`), 4 open and listed (`M047`, `M054`, `M059`, `M067`, reset values that no output shows, whose proofs did not finish). Not met | `make mutants` |
+| Mutants | 30 one-line faults, half in control logic, each killed or proved equivalent, at most two waived in the whole table | 30 rows: 25 killed, 4 proved equivalent by EQY (`M047`, `M054`, `M067`, `M071`), 1 waived (`M059`, whose proof takes longer than CI allows), none open. 17 rows are of control logic, not half. Not met | `make mutants` |
 | Synthesis at 16 tiles, ASAP7 slow corner, 400 MHz | no negative slack | 34,860 cells, worst setup slack +64.2 ps, +36 ps by the layout estimate | `make pnr-sched` (its synthesis step) |
 | Cells in one layout | at most 40,000 | 34,860 after synthesis at 16 tiles (40,223 logic cells after layout) | `make pnr` |
 | Routing of the 16-tile layout | every net routed, no router DRC violation | 40,569 nets, 0 unrouted, 0 violations | `make pnr` |
