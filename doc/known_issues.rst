@@ -105,6 +105,14 @@ that also shows the flags from the first edge after reset
 (``dv/mutants/equiv/cpn_sched_pick_settled.sv``), which gives the proof the
 fact it rests on.
 
+The team's equivalence checker also proved ``M054`` and ``M059`` equivalent
+from reset, run by hand in both directions between the reference of one unit
+and the synthesized netlist of the other, and found the observable control
+(``tools/mutant-equivalence.rst``). ``M059`` took about 300 s each way
+there. The mutant runner does not run that checker, since it needs a
+synthesized netlist of each mutant, so ``M059`` stays waived, and ``M036``
+was not tried with it.
+
 A proof holds for the parameters of its row only. The by-hand proof of the
 read DMA is made with its 64-bit AXI port, and with a 32-bit port the DMA
 never reads the odd-word flag.
