@@ -1540,9 +1540,8 @@ cycles, or one that joins the unit to its consumer as the design does, and
 the wrapper says which rule it rests on. A row with late registers also
 names a control, a killed row whose fault lies in the proof's files. The
 runner applies the control's fault to its own copy and runs the same check on
-it, with PDR where the row uses PDR and otherwise with k-induction to depth
-10, and PDR or the base case must find a counterexample, or the equivalence
-counts for nothing. This shows that the exposed registers, the wrapper and
+it with PDR, which must end with a counterexample, or the equivalence counts
+for nothing. This shows that the exposed registers, the wrapper and
 the set-up can see a real fault.
 
 A row listed in ``dv/mutants/waived.tsv`` that survives its test counts as

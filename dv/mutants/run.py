@@ -28,7 +28,6 @@ EQUIVALENT = Path(__file__).resolve().parent / "equivalent.tsv"
 WAIVED = Path(__file__).resolve().parent / "waived.tsv"
 WAIVER_LIMIT = 2
 PROOF_LIMIT = 1800
-CONTROL_DEPTH = 10
 # Only the ports are matched and every port lies in one partition, so the
 # unit is compared as one sequential circuit from its reset, with no cut at a
 # register or at an output that the unit also reads. With late registers
@@ -215,10 +214,9 @@ def run_mutant(mutant, tests, proofs, table):
             if proof["control"] not in table:
                 return "no such control row, no proof", seen
             control = table[proof["control"]]
-            # PDR for a PDR row, else a base case from power-up to the control depth
-            check = dict(proof) if proof["engine"] == "abc pdr" else \
-                dict(proof, engine="smtbmc yices", depth=CONTROL_DEPTH)
-            checked, control_seen = prove(control, check, f"{mutant['id']}-control-{control['id']}")
+            # PDR ends with a counterexample for any fault the check can see
+            checked, control_seen = prove(control, dict(proof, engine="abc pdr"),
+                                          f"{mutant['id']}-control-{control['id']}")
             if checked != "counterexample":
                 return f"control {control['id']} not refuted ({checked}), no proof", control_seen
             seen += f"; control {control['id']} refuted, {control_seen}"
