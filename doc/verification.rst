@@ -1929,10 +1929,10 @@ did not end within 1,800 s. ``M059`` was proved the same way as ``M047``, in
 1,369 s, which is too long for CI.
 
 Of the 70 rows, 62 are killed by their tests, six are proved equivalent,
-``M036`` and ``M059`` are waived, and none is open. In one whole ``make
-mutants`` run with ``MUTANT_ARGS="--jobs 4"``, beside other proofs on the
-shared 8-core machine, the proofs took 10 s (``M071``) to 361 s (``M029``)
-and the controls 15 s to 375 s.
+``M036`` and ``M059`` are waived, and none is open. In the CI run on 8 cores
+(``make mutants`` with ``MUTANT_ARGS="--jobs 4"`` beside the regression and
+the formal proofs), the whole step took 628 s, the proofs 11 s (``M071``) to
+342 s (``M029``) and the controls 22 s to 79 s.
 
 Model assumptions
 -----------------
