@@ -94,10 +94,10 @@ def moved_line(mutant, lines):
     return unique
 
 
-def make_copy(mutant, folder=None):
+def make_copy(mutant, copy_name=None):
     """Copies rtl/ and dv/ to <build>/mutants/<id>/ and applies the fault there."""
     # the copies sit in the run's own build folder, so two runs never share one
-    copy = ROOT / BUILD / "mutants" / (folder or mutant["id"])
+    copy = ROOT / BUILD / "mutants" / (copy_name or mutant["id"])
     shutil.rmtree(copy, ignore_errors=True)
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
     for folder in ("rtl", "dv", "formal"):
@@ -184,9 +184,9 @@ def run_proof(command, work, passed, failed):
     return "not proved, no kill", log
 
 
-def prove(mutant, proof, folder=None):
+def prove(mutant, proof, copy_name=None):
     """Proves the unit in rtl/ and in the mutant's copy equivalent."""
-    copy, problem = make_copy(mutant, folder)
+    copy, problem = make_copy(mutant, copy_name)
     if problem:
         return problem, ""
     work = copy / "equiv"
