@@ -1000,6 +1000,7 @@ package tb_test_pkg;
 
     `include "tb_net_tests.svh"
     `include "tb_rejoin_tests.svh"
+    `include "tb_config_rules_tests.svh"
 
     task run_test();
       case (test_name)
@@ -1009,6 +1010,7 @@ package tb_test_pkg;
         "split_fields": test_split_fields();
         "xheavy_compare": test_xheavy_compare();
         "crc_errors": test_crc_errors();
+        "config_rules": test_config_rules();
         "header_resync": test_header_resync();
         "stale_config": test_stale_config();
         "join_slow_drain": test_join_slow_drain();
