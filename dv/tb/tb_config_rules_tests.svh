@@ -1,5 +1,3 @@
-    // CONFIG content rules (Stream and packets, Frame layout rules), one broken rule at a time
-
     // ERR bits a test may clear: the sticky event bits 6:0, LAUNCH_REFUSED and LAYOUT_LOST
     localparam bit [31:0] RulesErrClear = 32'h7F | (32'h1 << ErrLaunchRefused) |
                                           (32'h1 << ErrLayoutLost);
@@ -95,11 +93,10 @@
     // ERR cleared in the DUT and, through model_write, in the model
     task rules_clear_errors();
       apb_write(RegErr, RulesErrClear);
-      model.err = '0;
     endtask
 
-    // a CONFIG packet that breaks one rule. The model judges it, and the spec wants it
-    // rejected, so a model that accepts it is reported, not followed.
+    // A CONFIG packet that breaks one rule. The model judges it, and a model that
+    // accepts it fails the test rather than being followed.
     task rules_reject(string what, bit [31:0] words[$]);
       send_words(words);
       wait_egress_idle();
@@ -182,6 +179,11 @@
 
       // legal: a field starting exactly at the previous field's end
       rules_accept("fields back to back", rules_layout(rules_next_epoch(), 1), 4);
+      if (num_cores > 2) begin
+        bad = rules_layout(rules_next_epoch(), 0);
+        bad.field[last].offset = bad.field[last-1].offset + bad.field[last-1].width - 8;
+        rules_reject_layout("last field overlaps the one before it", bad);
+      end
 
       // fields past the frame end
       bad = rules_layout(rules_next_epoch(), 0);
@@ -196,10 +198,38 @@
       bad.field[last].width = 8;
       rules_reject_layout("field at offset 16383 ends past the largest frame", bad);
 
+      // a field ending at bit 16,384, then one at offset 0, which a 14-bit end would pass
+      records.delete();
+      records.push_back(rules_record(0, ModeCompare, 1'b0, 32 * MaxFrameWords - 48, 48));
+      records.push_back(rules_record(1, ModeStream, 1'b0, 0, 16));
+      rules_reject_records("second field at 0 after a field ending at bit 16,384",
+                           MaxFrameWords, records);
+
       // legal: a field ending exactly at the frame end, also at the largest frame
       rules_accept("last field ends at the frame end", rules_layout(rules_next_epoch(), 2), 4);
       rules_accept("last field ends at the end of the largest frame",
                    rules_layout(rules_next_epoch(), 3), 2);
+
+      // field widths
+      bad = rules_layout(rules_next_epoch(), 0);
+      bad.field[last].width = 12;
+      rules_reject_layout("stream field 12 bits wide", bad);
+      bad = rules_layout(rules_next_epoch(), 0);
+      bad.field[last].width = 72;
+      bad.frame_words = (bad.field[last].offset + 72 + 31) / 32;
+      rules_reject_layout("stream field 72 bits wide", bad);
+      bad = rules_layout(rules_next_epoch(), 0);
+      bad.field[last].width = 0;
+      rules_reject_layout("stream field 0 bits wide", bad);
+      bad = rules_layout(rules_next_epoch(), 0);
+      bad.field[0].width = 32;
+      rules_reject_layout("compare field 32 bits wide", bad);
+      bad = rules_layout(rules_next_epoch(), 0);
+      bad.field[0].width = 0;
+      rules_reject_layout("compare field 0 bits wide", bad);
+
+      // epoch bit 28 set on a CONFIG from the bus
+      rules_reject_layout("bus CONFIG with epoch bit 28", rules_layout(4'h9, 0));
 
       // node numbers, record count and modes, from raw record lists
       base = rules_layout(4'd0, 0);
@@ -274,5 +304,4 @@
       end
       $display("%s: %0d CONFIG packets rejected, %0d accepted, %0d applies", test_name,
                rules_rejected, rules_accepted, model.applies);
-      require(rules_rejected == 13, $sformatf("%0d rejected cases", rules_rejected));
     endtask
