@@ -36,11 +36,12 @@ Mutants
 -------
 
 The mutant table holds deliberate test bugs, each applied to a copy of the
-RTL. It holds 70 rows, 37 of control logic and 33 of the datapath as the draw
+RTL. It holds 71 rows, 37 of control logic and 34 of the datapath as the draw
 script classes them. The network's first 30 rows held 20 of control logic,
 because the script takes the larger half of each unit's share from control
-logic. Ten datapath rows were then drawn for the network, so its 40 rows are
-half in control logic. The scheduler's 30 rows were drawn with the same
+logic. Ten datapath rows were then drawn for the network, so its 40 drawn
+rows are half in control logic. Its 41st row (``M072``) was written by hand
+and is of the datapath. The scheduler's 30 rows were drawn with the same
 default split for each of its seven units, which gives 17 rows of control
 logic and 13 of the datapath. The class is the script's reading of a line's
 names and operators, and no line's class was reviewed by hand. A row leaves
@@ -127,6 +128,13 @@ has one clock.
 
 Other weaknesses
 ----------------
+
+* In ``crc_errors`` the CONFIG with an illegal width is followed by one with
+  the same epoch and a bad CRC, whose loss drops any pending set and whose
+  rejection sets the same ``ERR`` bit. The model ends that test with the same
+  registers whether the first packet is rejected or not, so that test does
+  not show the width check. ``config_rules`` checks the registers after every
+  rejected packet, the width rule included.
 
 * The sequencer testbench connects ``cpn_seq``, ``cpn_decomp`` and
   ``cpn_compactor`` as the Core slice description implies, with a queue depth

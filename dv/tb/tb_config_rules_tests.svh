@@ -60,18 +60,24 @@
     //   1: every field starts exactly at the previous field's end, the frame has room after
     //   2: gaps between the fields, the last field ends exactly at the frame end
     //   3: as 0, the last field ends exactly at the end of the largest frame (512 words)
+    //   4: as 0 with the widest fields, compare 240 and stream 64 bits
+    //   5: as 0 with the narrowest fields, compare 24 and stream 8 bits
     function layout_t rules_layout(bit [3:0] epoch, int unsigned variant);
       layout_t layout;
       int unsigned last;
       int unsigned offset;
       int unsigned frame_bits;
+      int unsigned compare_width;
+      int unsigned stream_width;
       last = num_cores - 1;
+      compare_width = (variant == 4) ? 240 : (variant == 5) ? 24 : 48;
+      stream_width = (variant == 4) ? 64 : (variant == 5) ? 8 : 16;
       layout = empty_layout(epoch, 1);
-      set_field(layout, 0, ModeCompare, 1'b0, 0, 48);
-      offset = (variant == 1) ? 48 : 56;
+      set_field(layout, 0, ModeCompare, 1'b0, 0, compare_width);
+      offset = (variant == 1) ? compare_width : compare_width + 8;
       for (int c = 1; c < num_cores; c++) begin
-        set_field(layout, c, ModeStream, 1'b0, offset, 16);
-        offset += (variant == 1) ? 16 : 24;
+        set_field(layout, c, ModeStream, 1'b0, offset, stream_width);
+        offset += (variant == 1) ? stream_width : stream_width + 8;
       end
       frame_bits = layout.field[last].offset + layout.field[last].width;
       case (variant)
@@ -210,6 +216,10 @@
       rules_accept("last field ends at the end of the largest frame",
                    rules_layout(rules_next_epoch(), 3), 2);
 
+      // legal: the widest and the narrowest fields of each mode
+      rules_accept("compare 240 and stream 64 bits", rules_layout(rules_next_epoch(), 4), 4);
+      rules_accept("compare 24 and stream 8 bits", rules_layout(rules_next_epoch(), 5), 4);
+
       // field widths
       bad = rules_layout(rules_next_epoch(), 0);
       bad.field[last].width = 12;
@@ -240,8 +250,19 @@
 
       rules_layout_records(records, base);
       records[0][31:27] = 5'd1;
+      rules_reject_records("node 1 repeated", frame_words, records);
+
+      rules_layout_records(records, base);
+      records[0][31:27] = 5'd1;
       records[1][31:27] = 5'd0;
       rules_reject_records("nodes 1 then 0", frame_words, records);
+
+      if (num_cores > 3) begin
+        rules_layout_records(records, base);
+        records[1][31:27] = 5'd2;
+        records[2][31:27] = 5'd1;
+        rules_reject_records("nodes 0, 2, 1 and 3", frame_words, records);
+      end
 
       // NumCores + 1 records cannot all have ascending nodes below NumCores, so the
       // extra record also carries node NumCores

@@ -120,8 +120,8 @@ Every figure of the requirements is listed below with the make target that measu
 | Branch coverage of the RTL | at least 90 % | 93.5 % | `make coverage` |
 | Cover points of the test plan | every one hit | 60 of 60 | `make coverage` |
 | Formal proofs | every proof passes, a bounded one with its depth | 23 of 23 tasks: 13 full, 4 bounded (depths 15, 17, 32 and 72), 6 cover | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 40 rows of the network after a later draw of 10: 37 killed, 2 proved equivalent by EQY (`M029`, `M033`), 1 waived (`M036`), none open | `make mutants` |
-| Mutant lines in control logic | half | 20 control and 20 datapath rows of the network by the draw script's classes, counted in the table, not by a target | none |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 41 rows of the network, after a later draw of 10 and one row written by hand (`M072`): 38 killed, 2 proved equivalent by EQY (`M029`, `M033`), 1 waived (`M036`), none open | `make mutants` |
+| Mutant lines in control logic | half | 20 control and 21 datapath rows of the network by the draw script's classes (the 40 drawn rows half and half, and `M072` of the datapath), counted in the table, not by a target | none |
 | Protocol models | each within 5 minutes, no error | epoch model 93 s and tile-control model under 1 s, no error, each of the 26 faulty variants caught | `make model` |
 | CI run | about 30 minutes | 1,612 s on 8 cores, and 2,491 s pinned to 2 cores (earlier tree, before the mutant proofs) | `.ci/run` |
 | Synthesis at 16 cores, ASAP7 slow corner, `clk_i` and `pclk_i` at 400 MHz, `tck_i` at 100 MHz | no negative slack | 281,410 cells, worst setup slack +159.0 ps, reset to output +258.4 ps, +46 ps by the layout estimate | `make synth` |
