@@ -36,8 +36,7 @@
       end
     endfunction
 
-    // a CONFIG packet of raw records in the shape of config_packet: header with its check
-    // code and the record count, global word, the records as given, CRC word
+    // raw records, packed as config_packet packs a layout
     function void rules_config(ref bit [31:0] words[$], input bit [3:0] epoch,
                                input int unsigned frame_words, input bit [31:0] records[$]);
       bit [31:0] header;
@@ -54,14 +53,14 @@
       foreach (body[i]) words.push_back(body[i]);
     endfunction
 
-    // Good layouts with the same mode per core in every variant, so each core keeps its test
-    // across them: core 0 compare, 48 bits at 0, every other core stream.
-    //   0: the others 16 bits wide with gaps of 8 bits
-    //   1: every field starts exactly at the previous field's end, the frame has room after
-    //   2: gaps between the fields, the last field ends exactly at the frame end
-    //   3: as 0, the last field ends exactly at the end of the largest frame (512 words)
-    //   4: as 0 with the widest fields, compare 240 and stream 64 bits
-    //   5: as 0 with the narrowest fields, compare 24 and stream 8 bits
+    // Core 0 is in compare mode and the others in stream mode in every variant, so each
+    // core keeps its pattern stream across the layouts.
+    //   0: base, gaps of 8 bits
+    //   1: no gaps
+    //   2: last field up to the frame end
+    //   3: last field up to the end of a 512-word frame
+    //   4: widest fields
+    //   5: narrowest fields
     function layout_t rules_layout(bit [3:0] epoch, int unsigned variant);
       layout_t layout;
       int unsigned last;
@@ -136,8 +135,7 @@
       rules_accept({what, ", then a new layout"}, rules_layout(rules_next_epoch(), 0), 3);
     endtask
 
-    // A layout of the base variant with one field moved or resized, sent through
-    // config_packet, so the records stay in node order.
+    // layout records in node order
     task rules_reject_layout(string what, layout_t layout);
       bit [31:0] words[$];
       config_packet(words, layout, num_cores);
@@ -165,7 +163,6 @@
       rules_epoch = 4'd0;
       rules_rejected = 0;
       rules_accepted = 0;
-      launch_checks = 0;
       last = num_cores - 1;
       start_link();
 
@@ -183,7 +180,7 @@
       bad.field[1].offset = 0;
       rules_reject_layout("second field wholly before the first", bad);
 
-      // legal: a field starting exactly at the previous field's end
+      // legal: fields back to back
       rules_accept("fields back to back", rules_layout(rules_next_epoch(), 1), 4);
       if (num_cores > 2) begin
         bad = rules_layout(rules_next_epoch(), 0);
@@ -211,7 +208,7 @@
       rules_reject_records("second field at 0 after a field ending at bit 16,384",
                            MaxFrameWords, records);
 
-      // legal: a field ending exactly at the frame end, also at the largest frame
+      // legal: fields up to the frame end
       rules_accept("last field ends at the frame end", rules_layout(rules_next_epoch(), 2), 4);
       rules_accept("last field ends at the end of the largest frame",
                    rules_layout(rules_next_epoch(), 3), 2);
@@ -287,8 +284,8 @@
       records[last][31:27] = 5'd31;
       rules_reject_records("node 31", frame_words, records);
 
-      // a launched CONFIG whose second field overlaps the first: a loss of the register
-      // source, which has no layout, so the stream layout stays active
+      // Launched CONFIG with overlapping fields. Its loss belongs to the register source,
+      // which holds no layout, and the stream layout stays active.
       bad = rules_layout(4'hC, 0);
       bad.field[1].offset = bad.field[0].offset + bad.field[0].width - 8;
       stage_layout(bad);
