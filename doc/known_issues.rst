@@ -11,6 +11,9 @@ No test of the regression list fails at present.
 Targets not met
 ---------------
 
+* The network's 41 mutant rows hold 20 of control logic, one under half,
+  because the 41st (``M072``) is of the datapath. The 40 drawn rows are half
+  in control logic (see Mutants).
 * The scheduler's 30 mutant rows hold 17 of control logic and 13 of the
   datapath, where the requirements ask for half in control logic (see
   Mutants).
@@ -40,8 +43,9 @@ RTL. It holds 71 rows, 37 of control logic and 34 of the datapath as the draw
 script classes them. The network's first 30 rows held 20 of control logic,
 because the script takes the larger half of each unit's share from control
 logic. Ten datapath rows were then drawn for the network, so its 40 drawn
-rows are half in control logic. Its 41st row (``M072``) was written by hand
-and is of the datapath. The scheduler's 30 rows were drawn with the same
+rows are half in control logic. Its 41st row (``M072``) was not drawn by the
+script, and it is of the datapath, so 20 of the network's 41 rows are of
+control logic. The scheduler's 30 rows were drawn with the same
 default split for each of its seven units, which gives 17 rows of control
 logic and 13 of the datapath. The class is the script's reading of a line's
 names and operators, and no line's class was reviewed by hand. A row leaves
@@ -128,6 +132,13 @@ has one clock.
 
 Other weaknesses
 ----------------
+
+* A fault that drops the record-count term of the CONFIG content check
+  (``cpn_cfg_check``) changes no output of ``cpn_top``, and no test or proof
+  covers that term. The framer passes exactly as many records as the count
+  gives, and more than ``NumCores`` records cannot all carry ascending node
+  numbers below ``NumCores``, so the node rule rejects such a packet before
+  its CRC word is judged.
 
 * In ``crc_errors`` the CONFIG with an illegal width is followed by one with
   the same epoch and a bad CRC, whose loss drops any pending set and whose

@@ -2,7 +2,8 @@ Top-level verification
 ======================
 
 The top-level testbench drives ``cpn_top`` at ``NumCores`` = 2 through its
-ports only, and at 16 and 24 for the smoke test and the 16-tile tests. A tester model sends packets over the
+ports only, at 4 for ``config_rules``, and at 16 and 24 for the smoke test
+and the 16-tile tests. A tester model sends packets over the
 ingress lanes, a monitor takes every egress transfer under random
 backpressure, and behavioural models stand in for the tiles, their on-chip
 clock controllers, their fabric and their power controllers. A transaction-level
@@ -335,21 +336,23 @@ egress never stalled.
        clear and flag clear
      - CRC inversion, ``CRC_CNT``, configuration errors
    * - ``config_rules``
-     - CONFIG packets that each break one rule of Frame layout rules: epoch
-       bit 28 from the bus, fields that overlap (the first pair and, at 4
+     - CONFIG packets that each break one rule of Stream and packets, Frame
+       layout rules: epoch bit 28 from the bus, fields that overlap (the first pair and, at 4
        cores, the last pair) or lie out of order, a field at offset 0 after
        one ending at bit 16,384, fields past the frame end (also at bit
        offset 16,383 of a 512-word frame), stream fields 0, 12 and 72 bits
        wide, compare fields 0 and 32 bits wide, node 0 and node 1 repeated,
        descending nodes (1 then 0 and, at 4 cores, 0, 2, 1 and 3), one record
-       more than ``NumCores``, modes 0 and 3, node ``NumCores`` and node 31,
-       and a launched CONFIG with overlapping fields. ``ERR`` is cleared after
-       each. Between them, legal layouts at the limits (fields back to back, a
-       field ending at the frame end and at the end of a 512-word frame, the
-       widest and the narrowest field of each mode) carry DATA. ``ERR``,
-       ``EPOCH`` and the status registers are compared with the model after
-       every packet
-     - the content check of every layout rule, at 2 and 4 cores
+       more than ``NumCores`` (which also names node ``NumCores``), modes 0
+       and 3, node ``NumCores`` and node 31, and a launched CONFIG with
+       overlapping fields. Between them, legal layouts at the limits (fields
+       back to back, a field ending at the frame end and at the end of a
+       512-word frame, the widest and the narrowest field of each mode) carry
+       DATA. ``ERR``, ``EPOCH`` and the status registers are compared with the
+       model after every rejected CONFIG, then ``ERR`` is cleared, and after
+       the DATA of every accepted one
+     - the content check of every layout rule (the record count only with the
+       node rule), at 2 and 4 cores
    * - ``header_resync``
      - bad check code with a good packet behind it, unknown type, resync after
        three stray bytes at width 8, after a SYNC two bytes into a word while
@@ -1917,22 +1920,15 @@ for every unit but ``cmd``. For ``cmd`` it gives other lines, so ``M049`` to
 committed, and ``M050`` carries a fault that the script would not pick for
 its line now.
 
-``M072`` was written by hand, not drawn by the script. Its fault drops the
-line of ``cpn_cfg_check`` that stores the end of a record's field, so fields
-that overlap and fields past the frame end are both accepted. Of the
-top-level tests, only ``config_rules`` sends such packets, and it kills
-``M072`` at the first overlapping packet. The rule that a CONFIG holds at most ``NumCores`` records
-cannot be broken alone, because more records than that cannot carry
-ascending node numbers below ``NumCores``. A fault in that check alone
-therefore changes no output, and the test's packet with one record too many
-also breaks the node rule. Twenty-four more one-line faults of
-``cpn_cfg_check`` (deliberate test bugs, kept out of the product and of the
-table) were run against ``top_config_rules_c2`` and ``top_config_rules_c4``
-from a scratch table with ``make mutants``. They flip or shift the width, node,
-order and range comparisons, cut the field end to 14 bits, move the frame
-length by one word, drop terms of the header and record checks and leave the
-previous node, previous end, first-record flag and frame length unstored.
-Both rows kill every one but the fault that drops the record-count term.
+``M072`` was not drawn by the script. Its fault drops the line of
+``cpn_cfg_check`` that stores the end of a record's field, so fields that
+overlap or lie out of order and fields past the frame end are all accepted.
+Of the top-level tests, only ``config_rules`` sends such packets, and it
+kills ``M072`` at the first overlapping packet. Twenty-three more one-line
+faults of ``cpn_cfg_check`` (deliberate test bugs, kept out of the product
+and of the table) were run against ``top_config_rules_c2`` and
+``top_config_rules_c4``, and both rows kill every one but the fault that
+drops the record-count term, which changes no output (see Known issues).
 
 ``M060``, ``M061`` and ``M062`` fall on lines that feed the rewriter's own
 checks, so those checks kill them. ``M057`` lies in the branch of the read DMA
@@ -1968,8 +1964,9 @@ did not end within 1,800 s. ``M059`` was proved the same way as ``M047``, in
 Of the 71 rows, 63 are killed by their tests, six are proved equivalent,
 ``M036`` and ``M059`` are waived, and none is open. In the CI run on 8 cores
 (``make mutants`` with ``MUTANT_ARGS="--jobs 4"`` beside the regression and
-the formal proofs), the whole step took 628 s, the proofs 11 s (``M071``) to
-342 s (``M029``) and the controls 22 s to 79 s.
+the formal proofs), the whole step took 282 s. By the times of their files,
+the proofs took 6 s (``M071``) to 156 s (``M047``) and the controls 19 s to
+48 s.
 
 Model assumptions
 -----------------

@@ -70,7 +70,7 @@ CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets
 | --- | --- | --- | --- | --- | --- |
 | Lint | `make lint` | Verilator `-Wall` and slang on the network at 2, 16 and 24 cores and on the scheduler at 4, 16 and 24 tiles, with the waivers of `rtl/lint/waivers.vlt` | 37 s | 54 s | passed |
 | Elaboration | `make elab` | The elaboration check of synthesis at the same sizes, which refuses latches, combinational loops, and undriven or multiply driven nets | 1 s | 2 s | passed |
-| Tests | `make test` | The regression list: the network's top level at 2, 16 and 24 cores, its node, sequencer, APB and TAP benches, the scheduler's standalone bench at 4, 16 and 24 tiles, its DMA, return checker and rewriter benches, the integration bench with the network at 4 tiles, Verilator runs, formal harnesses in simulation, pattern tool, flash image and register header checks | 1,402 s | 1,013 s | 504 passed, 0 failed, none listed |
+| Tests | `make test` | The regression list: the network's top level at 2, 4, 16 and 24 cores, its node, sequencer, APB and TAP benches, the scheduler's standalone bench at 4, 16 and 24 tiles, its DMA, return checker and rewriter benches, the integration bench with the network at 4 tiles, Verilator runs, formal harnesses in simulation, pattern tool, flash image and register header checks | 1,402 s | 1,013 s | 504 passed, 0 failed, none listed |
 | Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test, or proved equivalent when listed in `dv/mutants/equivalent.tsv` | 155 s (earlier table) | 628 s | 62 killed, 6 proved equivalent, `M036` and `M059` waived, none open |
 | Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 404 s | 772 s | 37 of 37 proofs |
 | Payload share | `make payload-share` | The two 200-pattern payload-share runs of the network at 16 tiles, in Verilator, with the shares printed | 169 s | 201 s | 2 passed, 0 failed |
@@ -98,7 +98,7 @@ Every figure of the requirements is listed below with the make target that measu
 
 | Requirement | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cores on the bus | up to 24 | lint, elaboration and synthesis at 24 cores pass, and the smoke test runs at 24 cores in the simulator. The other tests run at 2 and 16 cores | `make lint`, `make elab`, `make synth`, `make test` (`top_smoke_c24`) |
+| Cores on the bus | up to 24 | lint, elaboration and synthesis at 24 cores pass, and the smoke test runs at 24 cores in the simulator. The other tests run at 2 and 16 cores, and `config_rules` also at 4 cores in the simulator only | `make lint`, `make elab`, `make synth`, `make test` (`top_smoke_c24`) |
 | Bus width | 32 bits, set at run time to 8, 16 or 32 | every egress word at each width matches the model | `make test` (`stream_widths`, `compare_widths`) |
 | Decompressor | 8 channels, 48-bit ring, 256 chains of 32 flops, 6 init cycles a pattern | every chain at every capture matches the model | `make test` |
 | Compactor | XOR to 8 outputs, per-chain X masks, sticky per-core fail in compare mode | every response word and the fail flag match the model | `make test` (`compare_widths`, `xheavy_compare`) |
@@ -120,8 +120,8 @@ Every figure of the requirements is listed below with the make target that measu
 | Branch coverage of the RTL | at least 90 % | 93.5 % | `make coverage` |
 | Cover points of the test plan | every one hit | 60 of 60 | `make coverage` |
 | Formal proofs | every proof passes, a bounded one with its depth | 23 of 23 tasks: 13 full, 4 bounded (depths 15, 17, 32 and 72), 6 cover | `make formal` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 41 rows of the network, after a later draw of 10 and one row written by hand (`M072`): 38 killed, 2 proved equivalent by EQY (`M029`, `M033`), 1 waived (`M036`), none open | `make mutants` |
-| Mutant lines in control logic | half | 20 control and 21 datapath rows of the network by the draw script's classes (the 40 drawn rows half and half, and `M072` of the datapath), counted in the table, not by a target | none |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 41 rows of the network, after a later draw of 10 and one row not drawn by the script (`M072`): 38 killed, 2 proved equivalent by EQY (`M029`, `M033`), 1 waived (`M036`), none open | `make mutants` |
+| Mutant lines in control logic | half | 20 control and 21 datapath rows of the network by the draw script's classes, one under half: the 40 drawn rows are half and half, and `M072` is of the datapath. Counted in the table, not by a target. Not met | none |
 | Protocol models | each within 5 minutes, no error | epoch model 93 s and tile-control model under 1 s, no error, each of the 26 faulty variants caught | `make model` |
 | CI run | about 30 minutes | 1,612 s on 8 cores, and 2,491 s pinned to 2 cores (earlier tree, before the mutant proofs) | `.ci/run` |
 | Synthesis at 16 cores, ASAP7 slow corner, `clk_i` and `pclk_i` at 400 MHz, `tck_i` at 100 MHz | no negative slack | 281,410 cells, worst setup slack +159.0 ps, reset to output +258.4 ps, +46 ps by the layout estimate | `make synth` |
