@@ -198,26 +198,37 @@ package cpn_tb_pkg;
     return record;
   endfunction
 
-  function automatic void config_packet(ref bit [31:0] words[$], input layout_t layout,
-                                        input int unsigned num_cores, input bit bad_crc = 1'b0);
+  // the records of a layout, in node order
+  function automatic void layout_records(ref bit [31:0] records[$], input layout_t layout,
+                                         input int unsigned num_cores);
+    records.delete();
+    for (int c = 0; c < num_cores; c++) begin
+      if (layout.field[c].mode != ModeOff) records.push_back(config_record(c, layout.field[c]));
+    end
+  endfunction
+
+  // any list of records, packed with the header's count and the CRC word
+  function automatic void pack_config(ref bit [31:0] words[$], input bit [3:0] epoch,
+                                       input int unsigned frame_words,
+                                       input bit [31:0] records[$], input bit bad_crc = 1'b0);
     bit [31:0] header;
     bit [31:0] body[$];
-    int unsigned count;
-    count = 0;
-    for (int c = 0; c < num_cores; c++) begin
-      if (layout.field[c].mode != ModeOff) count++;
-    end
     header = '0;
     header[31:29] = TypeConfig;
-    header[28:25] = layout.epoch;
-    header[24:20] = count;
+    header[28:25] = epoch;
+    header[24:20] = 5'(records.size());
     body.push_back(with_check(header));
-    body.push_back(32'(layout.frame_words - 1));
-    for (int c = 0; c < num_cores; c++) begin
-      if (layout.field[c].mode != ModeOff) body.push_back(config_record(c, layout.field[c]));
-    end
+    body.push_back(32'(frame_words - 1));
+    foreach (records[i]) body.push_back(records[i]);
     body.push_back(crc32_words(body) ^ (bad_crc ? 32'h0000_0100 : 32'h0));
     foreach (body[i]) words.push_back(body[i]);
+  endfunction
+
+  function automatic void config_packet(ref bit [31:0] words[$], input layout_t layout,
+                                        input int unsigned num_cores, input bit bad_crc = 1'b0);
+    bit [31:0] records[$];
+    layout_records(records, layout, num_cores);
+    pack_config(words, layout.epoch, layout.frame_words, records, bad_crc);
   endfunction
 
   function automatic void data_packet(ref bit [31:0] words[$], input bit [3:0] epoch,

@@ -12,45 +12,9 @@
       return rules_epoch;
     endfunction
 
-    // one raw record, with any node number and any mode code
-    function bit [31:0] rules_record(int unsigned node, bit [1:0] mode, bit reload,
-                                     int unsigned offset, int unsigned width);
-      bit [31:0] record;
-      record = '0;
-      record[31:27] = 5'(node);
-      record[26:25] = mode;
-      record[24] = reload;
-      record[21:8] = 14'(offset);
-      record[7:0] = 8'(width);
-      return record;
-    endfunction
-
-    // the records config_packet would send for a layout, in node order
-    function void rules_layout_records(ref bit [31:0] records[$], input layout_t layout);
-      records.delete();
-      for (int c = 0; c < num_cores; c++) begin
-        if (layout.field[c].mode != ModeOff) begin
-          records.push_back(rules_record(c, layout.field[c].mode, layout.field[c].reload,
-                                         layout.field[c].offset, layout.field[c].width));
-        end
-      end
-    endfunction
-
-    // raw records, packed as config_packet packs a layout
-    function void rules_config(ref bit [31:0] words[$], input bit [3:0] epoch,
-                               input int unsigned frame_words, input bit [31:0] records[$]);
-      bit [31:0] header;
-      bit [31:0] body[$];
-      header = '0;
-      header[31:29] = TypeConfig;
-      header[28:25] = epoch;
-      header[24:20] = 5'(records.size());
-      body.push_back(with_check(header));
-      body.push_back(32'(frame_words - 1));
-      foreach (records[i]) body.push_back(records[i]);
-      body.push_back(crc32_words(body));
-      words.delete();
-      foreach (body[i]) words.push_back(body[i]);
+    function bit [31:0] rules_record(int unsigned node, mode_e mode, int unsigned offset,
+                                     int unsigned width);
+      return config_record(node, '{mode: mode, reload: 1'b0, offset: offset, width: width});
     endfunction
 
     // Core 0 is in compare mode and the others in stream mode in every variant, so each
@@ -145,7 +109,7 @@
 
     task rules_reject_records(string what, int unsigned frame_words, bit [31:0] records[$]);
       bit [31:0] words[$];
-      rules_config(words, rules_next_epoch(), frame_words, records);
+      pack_config(words, rules_next_epoch(), frame_words, records);
       rules_reject(what, words);
       rules_resume(what);
     endtask
@@ -203,8 +167,8 @@
 
       // a field ending at bit 16,384, then one at offset 0, which a 14-bit end would pass
       records.delete();
-      records.push_back(rules_record(0, ModeCompare, 1'b0, 32 * MaxFrameWords - 48, 48));
-      records.push_back(rules_record(1, ModeStream, 1'b0, 0, 16));
+      records.push_back(rules_record(0, ModeCompare, 32 * MaxFrameWords - 48, 48));
+      records.push_back(rules_record(1, ModeStream, 0, 16));
       rules_reject_records("second field at 0 after a field ending at bit 16,384",
                            MaxFrameWords, records);
 
@@ -241,21 +205,21 @@
       // node numbers, record count and modes, from raw record lists
       base = rules_layout(4'd0, 0);
       frame_words = base.frame_words;
-      rules_layout_records(records, base);
+      layout_records(records, base, num_cores);
       records[1][31:27] = 5'd0;
       rules_reject_records("node 0 repeated", frame_words, records);
 
-      rules_layout_records(records, base);
+      layout_records(records, base, num_cores);
       records[0][31:27] = 5'd1;
       rules_reject_records("node 1 repeated", frame_words, records);
 
-      rules_layout_records(records, base);
+      layout_records(records, base, num_cores);
       records[0][31:27] = 5'd1;
       records[1][31:27] = 5'd0;
       rules_reject_records("nodes 1 then 0", frame_words, records);
 
       if (num_cores > 3) begin
-        rules_layout_records(records, base);
+        layout_records(records, base, num_cores);
         records[1][31:27] = 5'd2;
         records[2][31:27] = 5'd1;
         rules_reject_records("nodes 0, 2, 1 and 3", frame_words, records);
@@ -263,24 +227,24 @@
 
       // NumCores + 1 records cannot all have ascending nodes below NumCores, so the
       // extra record also carries node NumCores
-      rules_layout_records(records, base);
-      records.push_back(rules_record(num_cores, ModeStream, 1'b0,
+      layout_records(records, base, num_cores);
+      records.push_back(rules_record(num_cores, ModeStream,
                                      base.field[last].offset + base.field[last].width, 8));
       rules_reject_records($sformatf("%0d records", num_cores + 1), frame_words + 1, records);
 
-      rules_layout_records(records, base);
+      layout_records(records, base, num_cores);
       records[last][26:25] = 2'd3;
       rules_reject_records("mode 3", frame_words, records);
 
-      rules_layout_records(records, base);
+      layout_records(records, base, num_cores);
       records[0][26:25] = 2'd0;
       rules_reject_records("mode 0", frame_words, records);
 
-      rules_layout_records(records, base);
+      layout_records(records, base, num_cores);
       records[last][31:27] = 5'(num_cores);
       rules_reject_records("node NumCores", frame_words, records);
 
-      rules_layout_records(records, base);
+      layout_records(records, base, num_cores);
       records[last][31:27] = 5'd31;
       rules_reject_records("node 31", frame_words, records);
 
