@@ -30,10 +30,6 @@ Not run in CI
 
 * The protocol models (``make model``) run outside CI. So do the layout flow,
   its equivalence check and the gate-level runs (``make pnr``, ``make gls``).
-* The two-core time of ``.ci/run`` was last measured before the mutant
-  proofs joined the table. In the 8-core run the six proofs and their five
-  controls took about 1,250 s of one core together, which a two-core run
-  adds to its mutant step.
 
 Mutants
 -------

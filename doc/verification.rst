@@ -1964,9 +1964,9 @@ did not end within 1,800 s. ``M059`` was proved the same way as ``M047``, in
 Of the 71 rows, 63 are killed by their tests, six are proved equivalent,
 ``M036`` and ``M059`` are waived, and none is open. In the CI run on 8 cores
 (``make mutants`` with ``MUTANT_ARGS="--jobs 4"`` beside the regression and
-the formal proofs), the whole step took 282 s. By the times of their files,
-the proofs took 6 s (``M071``) to 156 s (``M047``) and the controls 19 s to
-48 s.
+the formal proofs), the whole step took 302 s. By the times of their files,
+the proofs took 6 s (``M071``) to 155 s (``M047``) and the controls 17 s to
+144 s (``M050``, the control of ``M054``).
 
 Model assumptions
 -----------------

@@ -64,18 +64,18 @@ The file list of the network is `rtl/cpn.f`, and its top module is `cpn_top`. Th
 
 `make test` is the test command. It builds each testbench once, runs every row of `dv/tests/regress.tsv` in parallel and ends with a line of the form `N passed, N failed`. A test that fails for a reason written in the known-issues list is reported apart and not counted as failed. `REGRESS_ARGS="--only top_smoke_c2 --jobs 2"` narrows a run.
 
-CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets and the scheduler's flash images, and then runs the steps below for both blocks. The regression builds every Verilator bench once, with coverage, and the payload-share and coverage steps reuse those builds and the regression's passed runs. On six cores or more, lint runs beside elaboration, the tests beside the proofs and the mutants, and the payload-share runs beside coverage. On fewer cores every step runs alone. Every test, proof and mutant row counts once, as do lint, elaboration and coverage, and the run ends with the combined `N passed, N failed`. The times below are from runs on a clean clone with an empty home folder on an 8-core machine. The eight-core run is of the present tree, with two mutant proofs run beside it in its first seven minutes and no other heavy work. The two-core run, pinned to two cores (`taskset -c 0,1`) while other work used the rest, is of an earlier tree, before the last epoch and read DMA changes, which added six test rows and two proofs (one of them about 250 s).
+CI calls `.ci/run`, which installs the packages it uses, builds the pattern sets and the scheduler's flash images, and then runs the steps below for both blocks. The regression builds every Verilator bench once, with coverage, and the payload-share and coverage steps reuse those builds and the regression's passed runs. On six cores or more, lint runs beside elaboration, the tests beside the proofs and the mutants, and the payload-share runs beside coverage. On fewer cores every step runs alone. Every test, proof and mutant row counts once, as do lint, elaboration and coverage, and the run ends with the combined `N passed, N failed`. The times below are from runs on a clean clone with an empty home folder on an 8-core machine. The eight-core run is of the present tree, with no other heavy work beside it. The two-core run, pinned to two cores (`taskset -c 0,1`) while other work used the rest, is of the tree before the last testbench change, which moved the CONFIG packer of the top-level testbench into two shared functions and left every packet as it was.
 
 | Step | Make target | What it does | Time, 2 cores | Time, 8 cores | Result |
 | --- | --- | --- | --- | --- | --- |
-| Lint | `make lint` | Verilator `-Wall` and slang on the network at 2, 16 and 24 cores and on the scheduler at 4, 16 and 24 tiles, with the waivers of `rtl/lint/waivers.vlt` | 37 s | 54 s | passed |
-| Elaboration | `make elab` | The elaboration check of synthesis at the same sizes, which refuses latches, combinational loops, and undriven or multiply driven nets | 1 s | 2 s | passed |
-| Tests | `make test` | The regression list: the network's top level at 2, 4, 16 and 24 cores, its node, sequencer, APB and TAP benches, the scheduler's standalone bench at 4, 16 and 24 tiles, its DMA, return checker and rewriter benches, the integration bench with the network at 4 tiles, Verilator runs, formal harnesses in simulation, pattern tool, flash image and register header checks | 1,402 s | 1,013 s | 504 passed, 0 failed, none listed |
-| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test, or proved equivalent when listed in `dv/mutants/equivalent.tsv` | 155 s (earlier table) | 628 s | 62 killed, 6 proved equivalent, `M036` and `M059` waived, none open |
-| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 404 s | 772 s | 37 of 37 proofs |
-| Payload share | `make payload-share` | The two 200-pattern payload-share runs of the network at 16 tiles, in Verilator, with the shares printed | 169 s | 201 s | 2 passed, 0 failed |
-| Coverage | `make coverage` | Verilator line and branch coverage of the network's RTL and of the scheduler's, and the cover points of both test plans. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | 191 s | 123 s | network 97.2 % of lines, 93.5 % of branches, 60 of 60 cover points; scheduler 97.7 %, 96.1 %, 43 of 43 |
-| Whole run | `.ci/run` | All of the above | 2,491 s | 1,612 s | 616 passed, 0 failed (eight cores), 602 passed, 0 failed (two cores, earlier tree) |
+| Lint | `make lint` | Verilator `-Wall` and slang on the network at 2, 16 and 24 cores and on the scheduler at 4, 16 and 24 tiles, with the waivers of `rtl/lint/waivers.vlt` | 26 s | 21 s | passed |
+| Elaboration | `make elab` | The elaboration check of synthesis at the same sizes, which refuses latches, combinational loops, and undriven or multiply driven nets | 1 s | 0 s | passed |
+| Tests | `make test` | The regression list: the network's top level at 2, 4, 16 and 24 cores, its node, sequencer, APB and TAP benches, the scheduler's standalone bench at 4, 16 and 24 tiles, its DMA, return checker and rewriter benches, the integration bench with the network at 4 tiles, Verilator runs, formal harnesses in simulation, pattern tool, flash image and register header checks | 782 s | 457 s | 507 passed, 0 failed, none listed |
+| Mutants | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its named test, or proved equivalent when listed in `dv/mutants/equivalent.tsv` | 302 s | 302 s | 63 killed, 6 proved equivalent, `M036` and `M059` waived, none open |
+| Formal | `make formal` | The SymbiYosys proofs in `formal/`, one line each with its depth. A proof that fails, times out or ends undecided fails the step | 216 s | 328 s | 37 of 37 proofs |
+| Payload share | `make payload-share` | The two 200-pattern payload-share runs of the network at 16 tiles, in Verilator, with the shares printed | 70 s | 80 s | 2 passed, 0 failed |
+| Coverage | `make coverage` | Verilator line and branch coverage of the network's RTL and of the scheduler's, and the cover points of both test plans. Fails below 90 %, on an exclusion without a reason, or on a cover point that is neither hit nor listed | 97 s | 69 s | network 97.2 % of lines, 93.5 % of branches, 60 of 60 cover points; scheduler 97.7 %, 96.1 %, 43 of 43 |
+| Whole run | `.ci/run` | All of the above | 1,547 s | 590 s | 620 passed, 0 failed (both runs) |
 
 These targets run outside CI:
 
@@ -123,7 +123,7 @@ Every figure of the requirements is listed below with the make target that measu
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 41 rows of the network, after a later draw of 10 and one row not drawn by the script (`M072`): 38 killed, 2 proved equivalent by EQY (`M029`, `M033`), 1 waived (`M036`), none open | `make mutants` |
 | Mutant lines in control logic | half | 20 control and 21 datapath rows of the network by the draw script's classes, one under half: the 40 drawn rows are half and half, and `M072` is of the datapath. Counted in the table, not by a target. Not met | none |
 | Protocol models | each within 5 minutes, no error | epoch model 93 s and tile-control model under 1 s, no error, each of the 26 faulty variants caught | `make model` |
-| CI run | about 30 minutes | 1,612 s on 8 cores, and 2,491 s pinned to 2 cores (earlier tree, before the mutant proofs) | `.ci/run` |
+| CI run | about 30 minutes | 590 s on 8 cores, and 1,547 s pinned to 2 cores | `.ci/run` |
 | Synthesis at 16 cores, ASAP7 slow corner, `clk_i` and `pclk_i` at 400 MHz, `tck_i` at 100 MHz | no negative slack | 281,410 cells, worst setup slack +159.0 ps, reset to output +258.4 ps, +46 ps by the layout estimate | `make synth` |
 | Synthesis at 24 cores, same corner and clocks | no negative slack | 413,039 cells, worst setup slack +78.0 ps, reset to output +152.7 ps, +8 ps by the layout estimate | `make synth` |
 | Cells in one layout | at most 40,000 | 39,920 after synthesis at 2 cores (48,517 logic cells after layout) | `make pnr` |
