@@ -337,9 +337,9 @@ egress never stalled.
      - CRC inversion, ``CRC_CNT``, configuration errors
    * - ``config_rules``
      - CONFIG packets that each break one rule of Stream and packets, Frame
-       layout rules: epoch bit 28 from the bus, fields that overlap (the first pair and, at 4
-       cores, the last pair) or lie out of order, a field at offset 0 after
-       one ending at bit 16,384, fields past the frame end (also at bit
+       layout rules: epoch bit 28 from the bus, fields that overlap (the
+       first pair and, at 4 cores, the last pair) or lie out of order, a
+       field at offset 0 after one ending at bit 16,384, fields past the frame end (also at bit
        offset 16,383 of a 512-word frame), stream fields 0, 12 and 72 bits
        wide, compare fields 0 and 32 bits wide, node 0 and node 1 repeated,
        descending nodes (1 then 0 and, at 4 cores, 0, 2, 1 and 3), one record
